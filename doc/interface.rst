@@ -1,0 +1,1026 @@
+=====================
+Ferrite-LSC interface
+=====================
+
+Ferrite-LSC controls lattice surgery on one tile of a surface-code processor.
+This document specifies everything that you can see at the ports of
+``lsc_top`` and in its registers. It is written so that you can build a
+testbench and a reference model from it alone. Unit internals are described in
+the design document.
+
+The block has one clock (``clk``, 64 MHz) and one synchronous active-low reset
+(``rst_n``). Every port is sampled and driven on the rising edge of ``clk``.
+A transfer on a stream port takes place in a cycle in which both ``tvalid``
+and ``tready`` are high.
+
+Sizes
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Logical patches
+     - 8 (numbered 0 to 7)
+   * - Stabilizer slots
+     - 1,024, grouped in 64 words of 16 slots
+   * - Contexts (concurrent seams or readout lines)
+     - 4 (numbered 0 to 3)
+   * - Instruction queue
+     - 64 instructions
+   * - Commit entries (operations awaiting commit)
+     - 16
+   * - Pending conditionals
+     - 16
+   * - Operation IDs
+     - 256 (8 bits)
+   * - Outcome log
+     - 32 entries
+   * - Patch distance
+     - 3 to 15
+   * - Round length
+     - 64 cycles (1 us at 64 MHz)
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``round_sync``
+     - in
+     - 1
+     - Chip timebase pulse, high in the last cycle of every round.
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 address (byte address, bits 1 and 0 ignored).
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 byte strobes.
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt.
+   * - ``ro_tvalid``, ``ro_tready``
+     - in, out
+     - 4 each
+     - Readout lanes 0 to 3, one bit per lane.
+   * - ``ro_tdata``
+     - in
+     - 4 x 32
+     - Readout lane data, ``ro_tdata[lane]``.
+   * - ``mask_tvalid``, ``mask_tready``, ``mask_tlast``
+     - out, in, out
+     - 1 each
+     - Sequencer mask stream.
+   * - ``mask_tdata``
+     - out
+     - 64
+     - Mask stream data.
+   * - ``iss_tvalid``, ``iss_tready``
+     - out, in
+     - 1 each
+     - Sequencer issue port.
+   * - ``iss_tdata``
+     - out
+     - 32
+     - Issue beat.
+   * - ``ev_tvalid``, ``ev_tready``, ``ev_tlast``
+     - out, in, out
+     - 1 each
+     - Decoder event stream.
+   * - ``ev_tdata``
+     - out
+     - 64
+     - Event stream data.
+   * - ``cor_tvalid``, ``cor_tready``
+     - in, out
+     - 1 each
+     - Decoder correction stream.
+   * - ``cor_tdata``
+     - in
+     - 32
+     - Correction record.
+   * - ``east_tx_valid``, ``east_tx_data``
+     - out
+     - 1, 32
+     - East link transmit.
+   * - ``east_rx_valid``, ``east_rx_data``
+     - in
+     - 1, 32
+     - East link receive.
+   * - ``west_tx_valid``, ``west_tx_data``
+     - out
+     - 1, 32
+     - West link transmit.
+   * - ``west_rx_valid``, ``west_rx_data``
+     - in
+     - 1, 32
+     - West link receive.
+
+Reset
+=====
+
+While ``rst_n`` is low, and in the first cycle after it returns high, every
+``tready`` output and ``pready`` are low, and every ``tvalid`` output,
+``east_tx_valid``, ``west_tx_valid``, ``pslverr`` and ``irq`` are low. From the
+second cycle after reset every input stream is accepted at full rate
+(``ro_tready`` and ``cor_tready`` stay high) and every APB access completes
+with no wait state.
+
+A reset clears all control state of the instance: the cadence stops, the
+instruction queue, commit entries, conditionals, outcome table, outcome log,
+frame, counters and interrupt status are emptied or cleared, and every register
+returns to its reset value. The boundary map, both banks, is cleared to
+invalid. Nothing outside the instance is reset with it. The decoder may still
+hold corrections for operations of the instance before its reset; those are
+told apart by the session number (see `Session number`_).
+
+Round cadence
+=============
+
+A round is 64 cycles. Each cycle has a 16-bit round number ``r`` and a 6-bit
+phase from 0 to 63, both readable in ``STATUS``. The cadence starts in one of
+two ways:
+
+* With ``CTRL.SYNC_EN`` clear, a write of 1 to ``CTRL.RUN``. The cycle after
+  the access phase of that write is phase 0.
+* With ``CTRL.SYNC_EN`` set, a write of 1 to ``CTRL.RUN`` arms the start. The
+  cycle after the next cycle in which ``round_sync`` is high is phase 0.
+
+The first round is numbered ``START_ROUND``. Once running, the round number
+increments at every phase 0 and wraps from 65,535 to 0. The cadence stops only
+at reset. A write of 1 to ``CTRL.RUN`` while running has no effect.
+
+While running, ``round_sync`` is expected high in phase 63 only. A pulse in any
+other phase raises the sync-error cause and is counted, and it never moves the
+cadence.
+
+The following table gives what happens in round ``r``. ``D`` is the readout
+deadline (``DEADLINE``, 1 to 60).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Event
+   * - 0
+     - Round boundary. The decisions for round ``r+1`` are taken. A requested
+       map swap and pending configuration writes take effect. The readout
+       window of round ``r-1`` opens.
+   * - 1 to 47
+     - The mask frame of round ``r+1`` is sent. It should be complete by the
+       end of phase 47.
+   * - ``D``
+     - Readout deadline of round ``r-1``. Beats accepted in phases 0 to
+       ``D-1`` count.
+   * - ``D+3``
+     - Missing words of round ``r-1`` become erasures and its parities close.
+       Its event frame may start in the next cycle.
+
+The first round of a run (round ``START_ROUND``) is empty. No mask frame is
+sent for it and no readout is expected for it. The first mask frame, for round
+``START_ROUND + 1``, is sent during round ``START_ROUND``. Event frames are
+sent for every round from ``START_ROUND`` on.
+
+Configuration that is shadowed (``DEADLINE``, ``LINK_TIMEOUT``, the patch table)
+is written to a shadow copy. While the cadence is stopped a write takes effect
+at once. While it runs, a write completed in phases 1 to 62 of round ``r-1``
+takes effect at phase 0 of round ``r``. A write completed in phase 63 or phase
+0 takes effect at that boundary or at the next one, and which is free. The
+patch table waits one more round if a mask frame is still being sent at phase
+0.
+
+Patches
+=======
+
+Each patch has a row in the patch table: a base slot, a slot count, a distance
+from 3 to 15, and an enable. The slots ``base`` to ``base + count - 1`` hold
+the patch's stabilizers. A disabled patch is off. It is left out of the mask,
+its action code is off, and its instructions wait until it is enabled.
+
+Each enabled patch is in one of the states below in every round. The state of
+round ``r+1`` is decided at phase 0 of round ``r``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Rounds
+     - Action code
+     - Patch slots in mask
+   * - Idle
+     - any
+     - idle
+     - yes
+   * - Merge (ZZ or XX)
+     - ``d`` rounds, where ``d`` is the larger distance of the two patches
+     - merge ZZ or merge XX
+     - yes
+   * - Merged
+     - from the round after the last merge round until the split starts
+     - merge ZZ or merge XX
+     - yes
+   * - Split
+     - 1
+     - split
+     - yes
+   * - Measure
+     - 1
+     - measure Z or measure X
+     - no
+   * - Rotate
+     - ``d``, the patch's distance
+     - rotate
+     - yes
+   * - Wait (idle instruction)
+     - the instruction's count
+     - idle
+     - yes
+   * - Held (by a non-Pauli conditional)
+     - until it is released
+     - idle
+     - yes
+   * - Off
+     - while disabled
+     - off
+     - no
+
+Instructions
+============
+
+Software pushes an instruction by writing its low word to ``INSTR_LO`` and then
+its high word to ``INSTR_HI``. The write to ``INSTR_HI`` pushes the 64-bit
+instruction ``{INSTR_HI, INSTR_LO}``. A refused push completes with
+``pslverr`` high, leaves the queue unchanged, raises the queue cause, counts in
+``CNT_PUSH_REFUSED`` and records the reason in ``QUEUE.REFUSE``.
+
+Each instruction enters the queue of every patch that it names, and the
+queues keep push order. An instruction starts only when it heads the queue of
+every patch that it names. A patch whose head instruction cannot start holds
+only its own queue. It spends the round idle, which is safe, and every other
+patch goes on.
+
+Encoding
+--------
+
+Bits 63 to 60 hold the opcode. Fields not listed for an opcode are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Merge ZZ (1), merge XX (2), split (3)
+     - Measure (4)
+     - Rotate (5)
+     - Idle (0)
+   * - 59:57
+     - patch A
+     - patch
+     - patch
+     - patch
+   * - 56:54
+     - patch B
+     - -
+     - -
+     - -
+   * - 53:52
+     - context
+     - context
+     - -
+     - -
+   * - 51:44
+     - operation ID
+     - operation ID
+     - -
+     - -
+   * - 43:41
+     - byproduct target patch
+     - byproduct target patch
+     - -
+     - -
+   * - 40:39
+     - byproduct Pauli
+     - byproduct Pauli
+     - -
+     - -
+   * - 38:37
+     - role: 0 local, 1 owner, 2 partner
+     - -
+     - -
+     - -
+   * - 36
+     - link: 0 east, 1 west
+     - -
+     - -
+     - -
+   * - 35:34
+     - link tag
+     - -
+     - -
+     - -
+   * - 33
+     - -
+     - basis: 0 Z, 1 X
+     - -
+     - -
+   * - 15:0
+     - -
+     - -
+     - -
+     - round count, 1 to 65,535
+
+A conditional (opcode 6) is encoded as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 59:57
+     - patch
+   * - 51:44
+     - first awaited operation ID (``id0``)
+   * - 43:36
+     - second awaited operation ID (``id1``)
+   * - 35:33
+     - condition
+   * - 32
+     - kind: 0 non-Pauli gate, 1 Pauli
+   * - 31:28
+     - gate code (non-Pauli), or the Pauli in bits 29:28 (Pauli)
+   * - 7:0
+     - tag, returned on the issue port
+
+A Pauli is written as two bits ``{x, z}``: 0 is I, 1 is Z, 2 is X and 3 is Y.
+
+.. list-table:: Conditions over the outcomes ``o0`` of ``id0`` and ``o1`` of ``id1``
+   :header-rows: 1
+
+   * - Code
+     - Taken when
+     - Awaits
+   * - 0
+     - ``o0 = 1``
+     - ``id0``
+   * - 1
+     - ``o0 = 0``
+     - ``id0``
+   * - 2
+     - ``o0 xor o1 = 1``
+     - both
+   * - 3
+     - ``o0 xor o1 = 0``
+     - both
+   * - 4
+     - ``o0 and o1``
+     - both
+   * - 5
+     - ``o0 or o1``
+     - both
+   * - 6
+     - always
+     - none
+
+Gate codes 1 (S) and 2 (S dagger) act on the frame when issued (see `Pauli
+frame`_). Codes 3 to 15 are passed to the sequencer and leave the frame
+unchanged. Code 0 is refused.
+
+Push checks
+-----------
+
+A push is refused for the first reason in this table that applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason (``QUEUE.REFUSE``)
+     - Case
+   * - 5, bad field
+     - Opcode 7 to 15. A merge or split that names the same patch twice. A
+       byproduct target that is not one of the patches of a merge, split or
+       measure. An idle count of 0. A non-Pauli gate code of 0.
+   * - 7, not built
+     - A merge or split with a role other than local.
+   * - 6, sequence
+     - A merge naming a patch that has a pushed merge without its split. A
+       split that does not name the patches and context of the last pushed
+       merge on patch A, or whose patch A has no such merge. Any other
+       instruction on a patch that has a pushed merge without its split.
+   * - 1, queue full
+     - 64 instructions are queued and not yet started.
+   * - 2, conditionals full
+     - A conditional while 16 conditionals are pending.
+   * - 3, ID busy
+     - A merge, split or measure whose operation ID is in flight.
+   * - 4, ID unknown
+     - A conditional awaiting an ID that is neither in flight nor committed.
+
+An accepted merge, split or measure sets its operation ID in flight. A commit
+clears it. The ID can then be used again. A push and a commit of the same ID in
+the same cycle see the ID still in flight, so the push is refused. A
+conditional pushed in the cycle in which one of its IDs commits sees the
+commit.
+
+Decisions
+---------
+
+At phase 0 of round ``r`` the block decides round ``r+1``. A patch is free for
+round ``r+1`` when its current operation ends with round ``r`` or it has none.
+An instruction that heads the queues of all its patches, whose patches are
+enabled and free (a split also when they are merged on its context, or in the
+last round of that merge), raises a request. Requests are granted in push
+order, oldest first:
+
+* A merge, split or measure needs a commit entry. No more are granted than
+  there are free entries at phase 0.
+* A merge or measure needs its context. A context is granted to one request at
+  most, and never while it is open. A context is open from its grant until the
+  parity of the last active round of its operations has closed (for a merge,
+  until its split's parity closes).
+* A split uses the context of its merge.
+* A rotate or idle instruction is always granted.
+
+A granted instruction runs from round ``r+1``. A request that is not granted
+leaves its patches idle (or merged) in round ``r+1``. An instruction pushed in
+phases 8 to 55 of round ``r-1`` takes part in the decision at phase 0 of round
+``r`` if it then heads its queues. A push in phases 56 to 63 or 0 to 7 takes
+part in that decision or the next one, and which is free.
+
+A context is active in the rounds whose mask includes its map entries: a merge
+from its first merge round through its split round, and a measure in its one
+round. The parity round of a merge is its first round, of a split the split
+round, and of a measure its one round.
+
+Mask stream
+===========
+
+During round ``r`` the block sends the mask frame of round ``r+1``: a header
+beat and 16 mask beats, with ``mask_tlast`` on the last. The first beat is
+valid from phase 1.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - round number ``r+1``
+   * - 16 + 4p + 3 : 16 + 4p
+     - action code of patch ``p``
+   * - 63:48
+     - zero
+
+.. list-table:: Action codes
+   :header-rows: 1
+
+   * - Code
+     - Action
+   * - 0
+     - off
+   * - 1
+     - idle
+   * - 2
+     - merge ZZ
+   * - 3
+     - merge XX
+   * - 4
+     - split
+   * - 5
+     - measure Z
+   * - 6
+     - measure X
+   * - 7
+     - rotate
+
+Mask beat ``k`` (0 to 15) carries slots ``64k`` to ``64k + 63``, slot
+``64k + i`` in bit ``i``. A slot is 1 when it belongs to an enabled patch that
+is in the mask in that round (see the patch state table), or when its map
+entry is valid and names a context active in that round.
+
+The frame should be fully accepted by the end of phase 47, 16 cycles before its
+round starts. If it is not, it still completes, and the late-round cause is
+raised and counted in ``CNT_MASK_LATE``. If the frame of round ``r+1`` is still
+not complete at phase 1 of round ``r+1``, the frame of round ``r+2`` is
+skipped, and the late-round cause is raised and counted again. The decisions
+go on. A skipped round is treated as lost (see `Event stream`_).
+
+Readout lanes
+=============
+
+Each lane beat carries one 16-slot word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:24
+     - round tag, the low 8 bits of the round number
+   * - 23:22
+     - ignored
+   * - 21:16
+     - word index (slot base divided by 16)
+   * - 15:0
+     - results, slot ``16w + i`` in bit ``i``
+
+The readout of round ``r-1`` is accepted in round ``r``. A beat accepted in
+phase ``p`` of round ``r`` with tag ``t`` is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - ``t`` is round ``r-1``, ``p < D``, word not yet written
+     - Written. Counts for the events and parities of round ``r-1``.
+   * - as above, word already written this round, or written by a lower
+       lane in the same cycle
+     - Dropped, counted in ``CNT_BEAT_DUP``. The lowest lane wins.
+   * - ``t`` is round ``r-1`` and ``p >= D``, or ``t`` is round ``r-2`` and
+       ``p < D``
+     - Late. Dropped, counted in ``CNT_BEAT_LATE``, raises late round.
+   * - any other tag, or the cadence is stopped, or round ``r-1`` is lost
+     - Dropped, counted in ``CNT_BEAT_TAG``.
+
+Lanes never stall, and four beats can be written in one cycle. Readout of a
+round may arrive in any order.
+
+The expected words of a round are those that hold at least one slot of its
+mask. At phase ``D+3`` of round ``r``, every expected word of round ``r-1``
+that was not written is an erasure.
+
+Event stream
+============
+
+For every round ``r`` the block sends one event frame to the decoder, in round
+order: a header beat, an erasure beat and 16 event beats, with ``ev_tlast`` on
+the last. The frame of round ``r`` starts no earlier than phase ``D+4`` of
+round ``r+1``.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - round number
+   * - 16
+     - lost
+   * - 17
+     - erasure present
+   * - 19:18
+     - zero
+   * - 23:20
+     - parity round of context 0 to 3 (bit 20 is context 0)
+   * - 24 + 8c + 7 : 24 + 8c
+     - operation ID of context ``c`` if its bit above is set, else zero
+   * - 63:56
+     - session number
+
+The erasure beat has bit ``w`` set for every erased word ``w``. Event beat
+``k`` carries the events of slots ``64k`` to ``64k + 63`` in the layout of the
+mask beats. The event of a slot is its result in round ``r`` XOR its result in
+round ``r-1``, where a result in a word that was not written, or in a lost
+round, reads as 0.
+
+The event frame of round ``r-1`` reads the results of rounds ``r-1`` and
+``r-2``, and must be complete before phase 0 of round ``r+2``, when the
+buffer of round ``r-2`` is reused. If it is not, round ``r+1`` is lost: its
+beats are dropped and counted in ``CNT_BEAT_TAG``, all of its expected words
+are erasures, and its event frame has the lost flag set and 16 zero event
+beats. A lost round raises late round and is counted in ``CNT_ROUND_LOST``. A
+round whose mask frame was skipped is lost in the same way, with every word
+erased.
+
+Parity
+======
+
+The raw parity of a context in a round is the XOR of the results of every slot
+whose map entry is valid and names that context, for the words written in that
+round. It is complete when every word that holds such a slot is written, or at
+phase ``D+3`` with the erased flag if any of those words is an erasure. The
+parity of a context closes no later than 4 cycles after the edge that accepts
+the last seam beat of its round. This latency is measured inside the block by
+its checkers.
+
+An operation is unreliable when its parity round is erased, or when any word
+holding a slot of its context is an erasure in any of its active rounds (the
+``d`` rounds of a merge, the one round of a split or measure).
+
+Correction stream
+=================
+
+Each beat is one record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - operation ID
+   * - 8
+     - final
+   * - 9
+     - time-like flip
+   * - 10
+     - frame X flip
+   * - 11
+     - frame Z flip
+   * - 15:12
+     - ignored
+   * - 23:16
+     - session number
+   * - 31:24
+     - ignored
+
+A record is accepted only while its operation has a commit entry, that is from
+the decision that grants it until it commits. The decoder may send any number
+of records per operation, in any order across operations, and the last one
+must be final. The block drops a record, raises the decoder cause and counts it
+in ``CNT_DECODER_ERR`` when its session number differs from the running one,
+when its ID has no commit entry, or when a final record was already received
+for that entry.
+
+Commit
+======
+
+An operation commits once its parity round is closed, every active round has
+closed, and its final record is in. It commits exactly once. The outcome is the
+raw parity XOR every time-like flip received for it. The unreliable flag is set
+as given under `Parity`_. A commit clears the ID's in-flight bit, sets
+committed, stores the outcome and unreliable flag in the outcome table
+(``OUTCOME``), appends an entry to the outcome log, updates the frame, and
+frees the commit entry. At most one operation commits per cycle. The order of
+operations that become ready in the same cycle is free.
+
+When the parity and active rounds are already closed, the commit takes place
+at the edge after the one that accepts the final record.
+
+Pauli frame
+===========
+
+The frame holds an X bit and a Z bit for each patch, readable in ``FRAME``,
+and a transform for each patch, readable in ``XFORM``. The transform is the
+product of the Clifford gates applied to the patch since reset, kept as a 2 x 2
+matrix over GF(2) whose bit 0 is the x part of the image of X, bit 1 its z
+part, bit 2 the x part of the image of Z and bit 3 its z part. Reset sets the
+identity (``4'b1001``). A Pauli ``{x, z}`` maps to
+``{x m0 ^ z m2, x m1 ^ z m3}``.
+
+The frame changes as follows.
+
+* A rotation multiplies the patch's frame and transform by H (``4'b0110``) at
+  the phase-0 edge of the decision that grants it.
+* An issued S or S dagger multiplies them by S (``4'b1011``) at the edge of
+  its issue transfer, so a frame of X becomes Y.
+* A commit applies its byproduct Pauli to the target patch if the outcome is 1,
+  and the record's frame flips (the XOR of the X and Z flips of all its
+  records) in every case.
+* A taken Pauli conditional applies its Pauli to its patch.
+
+A commit or a Pauli conditional records the patch's transform ``T0`` when it
+starts (at the grant of a merge, split or measure, and at the arming of a
+conditional). Its Pauli ``P`` is applied to the frame as
+``P x inverse(T0) x T`` where ``T`` is the transform before the edge. All
+updates of one cycle are applied together, and a rotation or S of the same
+cycle acts after them.
+
+Feed-forward
+============
+
+A conditional is allocated when it is pushed. Its awaited outcomes are read
+from the outcome table at push, and later taken from commits. It is decided
+when every awaited outcome is known.
+
+A Pauli conditional is armed as soon as it heads its patch's queue. It records
+the transform and leaves the queue, and the patch goes on. When armed and
+decided, a taken Pauli conditional updates the frame and a not-taken one is
+dropped.
+
+A non-Pauli conditional is armed in the first cycle in which it heads its
+patch's queue and the patch has no operation in the current round. From then on
+the patch is held, idle in every round, until the conditional is decided and,
+if taken, issued. The patch is released in the cycle after the issue transfer
+or the not-taken decision, and it is free at the next phase 0.
+
+An armed, decided, taken non-Pauli conditional waits for the issue port. The
+port sends one beat per cycle, always the oldest waiting conditional by push
+order.
+
+.. list-table:: Issue beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 2:0
+     - patch
+   * - 3
+     - zero
+   * - 7:4
+     - gate code
+   * - 15:8
+     - tag
+   * - 16
+     - unreliable (any awaited outcome unreliable)
+   * - 31:17
+     - zero
+
+Latency. When a commit decides an armed conditional, ``iss_tvalid`` is high
+for it in the cycle after edge 2, where edge 0 accepts the deciding final
+record and the commit takes place at edge 1. When one commit decides several
+armed conditionals, the ``k``-th (from 0, oldest first) is valid by the cycle
+after edge ``2 + k`` while ``iss_tready`` is high. The first five therefore
+leave within 6 cycles. A burst of six to eight cannot, because the port takes
+one issue per cycle. When the conditional is armed after its commit, the count
+starts at arming.
+
+Session number
+==============
+
+Software writes ``CTRL.SESSION`` before it starts the cadence, and should
+change it before each run. The running session number is taken at the start of
+the cadence. It goes out in every event header, and the decoder must return it
+in each correction record, so records that were owed to an earlier run of the
+same instance are dropped after a reset.
+
+Neighbor links
+==============
+
+The cross-instance merge and the link protocol are not built in this revision.
+``east_tx_valid`` and ``west_tx_valid`` are held low and the receive ports are
+ignored. A merge or split with a role other than local is refused.
+
+Registers
+=========
+
+Registers are 32 bits wide at 32-bit aligned byte addresses. Reserved bits
+read as 0 and ignore writes. Writes honour ``pstrb`` byte by byte, and a range
+check applies to the value after the strobes. An access to an address that is
+not listed, a write to a read-only register and each case marked below
+complete with ``pslverr`` high and change nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C530001
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``RUN`` (write 1 starts, reads 1 while running), 1 ``SYNC_EN``,
+       15:8 ``SESSION``
+   * - 0x008
+     - ``START_ROUND``
+     - RW
+     - 0
+     - 15:0 first round number
+   * - 0x00C
+     - ``DEADLINE``
+     - RW, shadowed
+     - 48
+     - 5:0 ``D``, 1 to 60, else ``pslverr``
+   * - 0x010
+     - ``LINK_TIMEOUT``
+     - RW, shadowed
+     - 16
+     - 7:0 cycles, at least 8, else ``pslverr``
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0
+     - 15:0 round, 21:16 phase, 24 running, 25 map swap pending
+   * - 0x018
+     - ``INSTR_LO``
+     - RW
+     - 0
+     - low word of the next instruction
+   * - 0x01C
+     - ``INSTR_HI``
+     - RW
+     - 0
+     - high word, a write pushes the instruction
+   * - 0x020
+     - ``QUEUE``
+     - RO
+     - 0
+     - 6:0 queued instructions, 12:8 pending conditionals, 18:16 ``REFUSE``
+       (reason of the last refused push)
+   * - 0x024
+     - ``MAP_CTRL``
+     - RW
+     - 0
+     - 0 ``SWAP`` (write 1 requests a swap, reads 1 while pending),
+       1 ``CONFLICT`` (reads 1 once the pending swap has met a conflict)
+   * - 0x028
+     - ``FRAME``
+     - RO
+     - 0
+     - 7:0 X bit of patch 0 to 7, 15:8 Z bit of patch 0 to 7
+   * - 0x02C
+     - ``XFORM``
+     - RO
+     - 0x99999999
+     - ``4p+3:4p`` transform of patch ``p``
+   * - 0x030
+     - ``LOG_DATA``
+     - RO, a read pops
+     - 0
+     - 7:0 operation ID, 8 outcome, 9 unreliable, 15 valid, 31:16 round of
+       the parity round. Reads 0 when the log is empty.
+   * - 0x034
+     - ``LOG_STATUS``
+     - RW
+     - 0x100
+     - 5:0 level, 8 empty, 9 overflow (write 1 clears)
+   * - 0x038
+     - ``IRQ_STATUS``
+     - RW
+     - 0
+     - 6:0 causes, write 1 clears
+   * - 0x03C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - 6:0 enables
+   * - 0x040
+     - ``CNT_MASK_LATE``
+     - RW
+     - 0
+     - late or skipped mask frames
+   * - 0x044
+     - ``CNT_BEAT_LATE``
+     - RW
+     - 0
+     - late readout beats
+   * - 0x048
+     - ``CNT_BEAT_DUP``
+     - RW
+     - 0
+     - duplicate readout beats
+   * - 0x04C
+     - ``CNT_BEAT_TAG``
+     - RW
+     - 0
+     - readout beats with a wrong tag or of a lost round
+   * - 0x050
+     - ``CNT_ROUND_LOST``
+     - RW
+     - 0
+     - lost rounds
+   * - 0x054
+     - ``CNT_DECODER_ERR``
+     - RW
+     - 0
+     - dropped correction records
+   * - 0x058
+     - ``CNT_SYNC_ERR``
+     - RW
+     - 0
+     - misplaced ``round_sync`` pulses
+   * - 0x05C
+     - ``CNT_PUSH_REFUSED``
+     - RW
+     - 0
+     - refused pushes
+   * - 0x060
+     - ``CNT_MAP_CONFLICT``
+     - RW
+     - 0
+     - swap requests that met a conflict
+   * - 0x064
+     - ``CNT_LINK_ERR``
+     - RW
+     - 0
+     - link errors
+   * - 0x080 + 8p
+     - ``PATCH_RANGE[p]``
+     - RW, shadowed
+     - 0
+     - 9:0 base slot, 26:16 slot count; base + count above 1,024 gives
+       ``pslverr``
+   * - 0x084 + 8p
+     - ``PATCH_CFG[p]``
+     - RW, shadowed
+     - 0x003
+     - 3:0 distance, 3 to 15, else ``pslverr``; 8 enable
+   * - 0x400 + 4i
+     - ``OUTCOME[i]``
+     - RO
+     - 0
+     - 0 in flight, 1 committed, 2 outcome, 3 unreliable, for ID ``i``
+   * - 0x800 + 4k
+     - ``MAP[k]``
+     - RW
+     - 0
+     - shadow map entries ``8k`` to ``8k+7``, entry ``8k+i`` in bits
+       ``4i+3:4i`` as 1:0 context, 2 valid, 3 zero
+
+Counters are 16 bits, saturate at 65,535, and are cleared by any write.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits are set by the causes below and cleared by writing 1.
+``irq`` is high while any bit set in ``IRQ_STATUS`` is also set in
+``IRQ_ENABLE``. A cause that fires in the cycle of its clear stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Raised by
+   * - 0
+     - late round
+     - a late or skipped mask frame, a late readout beat, a lost round
+   * - 1
+     - map conflict
+     - a swap deferred by a conflict, once per request
+   * - 2
+     - queue
+     - a refused push
+   * - 3
+     - log overflow
+     - a commit while the log holds 32 entries
+   * - 4
+     - decoder
+     - a dropped correction record
+   * - 5
+     - link
+     - a link error (not built in this revision)
+   * - 6
+     - sync
+     - a misplaced ``round_sync`` pulse
+
+Outcome log
+-----------
+
+Every commit appends an entry, in commit order. A read of ``LOG_DATA`` returns
+the oldest entry and removes it. A commit while the log is full drops the new
+entry, sets ``LOG_STATUS.OVERFLOW`` and raises the log-overflow cause. A read
+and a commit in the same cycle are both served.
+
+Boundary map
+------------
+
+The map has a shadow bank, written through ``MAP``, and an active bank, used
+for the mask and the parities. A write of 1 to ``MAP_CTRL.SWAP`` requests that
+the shadow be copied to the active bank. While the cadence is stopped the copy
+is made within 8 cycles. While it runs, the copy is made at a phase 0 at which
+no mask frame is being sent and no open context is referenced by a changed
+entry, in either bank. An entry is changed when its shadow and active values
+differ. A request that meets such a conflict stays pending, raises the
+map-conflict cause and counts once, and is retried at every later phase 0. A
+copy made at phase 0 of round ``r`` is used by the decisions of that phase and
+the mask of round ``r+1``. A map write in the 8 cycles before phase 0 may defer
+the copy to the next phase 0.

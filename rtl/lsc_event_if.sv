@@ -1,0 +1,31 @@
+// Error events and counter increments
+
+interface lsc_event_if;
+  import lsc_pkg::*;
+
+  logic       sched_late;
+  logic       sched_skip;
+  logic       sync_error;
+  logic [2:0] dup_drops;
+  logic [2:0] tag_drops;
+  logic [2:0] late_beats;
+  logic       lost_round;
+  logic       decoder_error;
+  logic       link_error;
+
+  modport sched(output sched_late, output sched_skip, output sync_error);
+  modport ingest(output dup_drops, output tag_drops, output late_beats, output lost_round);
+  modport commit(output decoder_error);
+  modport link(output link_error);
+  modport regs(
+      input sched_late,
+      input sched_skip,
+      input sync_error,
+      input dup_drops,
+      input tag_drops,
+      input late_beats,
+      input lost_round,
+      input decoder_error,
+      input link_error
+  );
+endinterface
