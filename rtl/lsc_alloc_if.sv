@@ -8,6 +8,7 @@ interface lsc_alloc_if;
   logic [EntryW:0] free_count;
   entry_t          free_idx[Ports];
   logic            valid[Ports];
+  entry_t          entry[Ports];
   op_id_t          op_id[Ports];
   patch_t          target[Ports];
   pauli_t          pauli[Ports];
@@ -16,6 +17,7 @@ interface lsc_alloc_if;
       input free_count,
       input free_idx,
       output valid,
+      output entry,
       output op_id,
       output target,
       output pauli
@@ -25,6 +27,7 @@ interface lsc_alloc_if;
       output free_count,
       output free_idx,
       input valid,
+      input entry,
       input op_id,
       input target,
       input pauli
