@@ -10,6 +10,7 @@ interface lsc_mask_map_if;
   logic              frame_busy;
   logic [NumCtx-1:0] ctx_busy;
   logic              swapped;
+  word_vec_t         ctx_words[NumCtx];
 
   modport sched(
       output beat_req,
@@ -18,7 +19,8 @@ interface lsc_mask_map_if;
       input beat_bits,
       output frame_busy,
       output ctx_busy,
-      input swapped
+      input swapped,
+      input ctx_words
   );
 
   modport bmap(
@@ -28,6 +30,7 @@ interface lsc_mask_map_if;
       output beat_bits,
       input frame_busy,
       input ctx_busy,
-      output swapped
+      output swapped,
+      output ctx_words
   );
 endinterface
