@@ -1,0 +1,62 @@
+# Slow-corner synthesis
+
+# Read the words of the command line
+array set arg $argv
+foreach key {top files sdc liberty tech_lef dont_use reset netlist threads} {
+    if {![info exists arg($key)]} {
+        puts stderr "synth.tcl: no value for $key"
+        exit 2
+    }
+}
+
+# Turn the file list into sources and include folders
+set sources {}
+set includes {}
+set list_file [open $arg(files)]
+foreach line [split [read $list_file] "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {#.*$} $line {} line
+    foreach word $line {
+        if {[string match {+incdir+*} $word]} {
+            foreach folder [lrange [split $word +] 2 end] {
+                if {$folder ne ""} {
+                    lappend includes -include $folder
+                }
+            }
+        } elseif {[string match {[-+]*} $word]} {
+            puts stderr "synth.tcl: $arg(files) holds $word, which this script does not take"
+            exit 2
+        } else {
+            lappend sources $word
+        }
+    }
+}
+close $list_file
+if {[llength $sources] == 0} {
+    puts stderr "synth.tcl: $arg(files) names no source"
+    exit 2
+}
+
+# Read cells and technology
+set_thread_count $arg(threads)
+read_liberty -dont_use $arg(dont_use) $arg(liberty)
+read_lef -tech $arg(tech_lef)
+
+# Read the design and constraints
+set_reset_inputs $arg(reset)
+set_design_rules -same_polarity
+read_rtl -top $arg(top) {*}$includes {*}$sources
+read_sdc $arg(sdc)
+
+# Build and write the netlist
+synthesize
+write_verilog $arg(netlist)
+
+# Report
+puts "==== results"
+report_results
+puts "==== cell usage"
+report_cell_usage -flat
+puts "==== worst path"
+report_checks -path_delay max
+puts "==== end"

@@ -1,0 +1,29 @@
+# Team tool commands
+
+# Simulator
+SIM_TOOL := poppy
+# Every run compiles through one cache, so only the first run of a source set
+# pays for the compile. The model starts four-state, with every register at X.
+SIM_CACHE = $(BUILD)/sim/cache
+sim_run = poppy sim --cache $(SIM_CACHE) --threads 1 --timescale 1ns/1ps \
+	--top $(TB_TOP) --seed $(1) $(addprefix -f ,$(SIM_LISTS))
+SIM_ERROR_PATTERN := ^ERROR:|^[^ ]+:[0-9]+: error:
+
+# Structural check
+ELAB_TOOL := gatesyn
+ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(RTL_LIST)
+
+# Synthesis
+SYNTH_TOOL := gatesyn
+SYNTH_LOG = $(BUILD)/synth/synth.log
+SYNTH = gatesyn --no-guess tools/synth.tcl \
+	top $(TOP) \
+	files $(RTL_LIST) \
+	sdc $(SDC) \
+	liberty $(SLOW_LIB) \
+	tech_lef $(TECH_LEF) \
+	dont_use '$(DONT_USE_CELLS)' \
+	reset $(RESET_PORT) \
+	netlist $(BUILD)/synth/$(TOP).v \
+	threads $(JOBS)
+SYNTH_SUMMARY = tools/synth_summary.sh $(SYNTH_LOG)
