@@ -1,0 +1,268 @@
+# Ferrite-LSC build and checks
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+MAKEFLAGS += --no-print-directory
+
+# Design and testbench
+TOP := lsc_top
+RESET_PORT := rst_n
+RTL_LIST := rtl/lsc.f
+CHECKER_LIST := rtl/checkers.f
+TB_LIST := dv/tb.f
+TB_TOP := tb
+SIM_LISTS = $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST)
+TEST_LIST := dv/tests/tests.list
+KNOWN_ISSUES := dv/tests/known_issues.list
+
+# Lint waivers
+VERILATOR_WAIVERS := rtl/lint/lsc.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+
+# Build settings
+BUILD := build
+ifndef JOBS
+JOBS := $(shell nproc)
+endif
+TEST_TIMEOUT ?= 1200
+
+# Reference flow
+PDK_ROOT ?= /opt/pdk
+SG13G2_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SLOW_LIB = $(SG13G2_CELLS)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+TECH_LEF = $(SG13G2_CELLS)/lef/sg13g2_tech.lef
+SDC := syn/lsc_top.sdc
+# Keep synthesis off the cells that the stock IHP platform of the layout flow
+# refuses, so that the router never meets them.
+DONT_USE_CELLS := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+
+include tools/tools.mk
+
+# Verilator testbench build
+VERILATOR_DIR := $(BUILD)/verilator
+VERILATOR_BIN := $(VERILATOR_DIR)/obj/V$(TB_TOP)
+VERILATOR_FLAGS := --binary --assert --timing --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique -Wno-fatal -j $(JOBS)
+VERILATOR_ERROR_PATTERN := %(Error|Fatal)
+
+# Test runs, one per test, seed and simulator
+SIMULATORS := sim verilator
+TEST_RUNS := $(shell awk '{ sub(/\#.*/, "") } NF == 2 { print $$1 "." $$2 }' \
+	$(TEST_LIST) 2> /dev/null)
+RESULTS := $(foreach simulator,$(SIMULATORS), \
+	$(patsubst %,$(BUILD)/$(simulator)/runs/%.result,$(TEST_RUNS)))
+run_name = $(basename $(1))
+run_seed = $(patsubst .%,%,$(suffix $(1)))
+sim_command = $(call sim_run,$(call run_seed,$*)) \
+	+test=$(call run_name,$*) +seed=$(call run_seed,$*)
+verilator_command = $(VERILATOR_BIN) +test=$(call run_name,$*) +seed=$(call run_seed,$*) \
+	+verilator+seed+$(call run_seed,$*) +verilator+rand+reset+2
+
+# Leave files taken from elsewhere as they came
+FORMAT_FILES = $(shell find rtl dv -path dv/tests/fixtures -prune -o \
+	\( -name '*.sv' -o -name '*.svh' \) -print 2> /dev/null | sort)
+
+need = for tool in $(1); do \
+	command -v $$tool > /dev/null || { echo "$@: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+
+.PHONY: all lint elab test test-inputs test-runs format format-check synth clean FORCE
+
+all: lint elab test
+
+# Lint
+
+lint:
+	@$(call need,verilator slang)
+	@awk 'FNR == 1 { previous = "" } \
+		/^[[:space:]]*(lint_off|-W)/ && !/\/\// && previous !~ /^[[:space:]]*\/\// { \
+			print FILENAME ":" FNR ": waiver without a reason"; bad = 1 } \
+		{ previous = $$0 } \
+		END { exit bad }' $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
+	@status=0; \
+	echo "lint: Verilator -Wall on $(RTL_LIST), top $(TOP)"; \
+	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) -f $(RTL_LIST) \
+		|| status=1; \
+	echo "lint: slang on $(RTL_LIST), top $(TOP)"; \
+	slang --top $(TOP) -Wextra -Werror -f $(SLANG_WAIVERS) -f $(RTL_LIST) || status=1; \
+	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
+	echo "lint: clean"
+
+# Structural check
+
+elab:
+	@$(call need,$(ELAB_TOOL))
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: checking $(TOP) for latches, loops, undriven and multiply driven nets"
+	@$(ELAB_CHECK) 2>&1 | tee $(BUILD)/elab/elab.log \
+		|| { echo "elab: FAILED, see $(BUILD)/elab/elab.log"; exit 1; }
+	@echo "elab: clean"
+
+# Tests
+
+# Run every test in both simulators, then count. A run that leaves no result
+# counts as failed, so an interrupted run can never pass.
+test: test-inputs
+	@rm -rf $(BUILD)/sim/runs $(VERILATOR_DIR)/runs
+	@echo "test: $(words $(TEST_RUNS)) tests in the simulator and in Verilator$(if \
+		$(findstring jobserver,$(MAKEFLAGS)),,, $(JOBS) at a time)"
+	@status=0; \
+	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) test-runs || status=$$?; \
+	bash -c "$$TEST_SUMMARY" || status=1; \
+	exit $$status
+
+test-inputs:
+	@$(call need,$(SIM_TOOL) verilator timeout)
+	@missing=0; \
+	for file in $(SIM_LISTS) $(TEST_LIST); do \
+		if [ ! -f $$file ]; then echo "test: $$file is missing, so no test can run"; missing=1; fi; \
+	done; \
+	exit $$missing
+	@awk '{ sub(/#.*/, "") } NF == 0 { next } \
+		NF != 2 || $$1 !~ /^[A-Za-z][A-Za-z0-9_]*$$/ || $$2 !~ /^[1-9][0-9]*$$/ { \
+			print FILENAME ":" FNR ": expected a test name and a seed of 1 or more"; bad = 1; next } \
+		seen[$$1 " " $$2]++ { print FILENAME ":" FNR ": " $$1 " seed " $$2 " is listed twice"; bad = 1 } \
+		{ count++ } \
+		END { if (!bad && !count) { print FILENAME ": no test is listed"; bad = 1 } exit bad }' \
+		$(TEST_LIST)
+	@if [ -f $(KNOWN_ISSUES) ]; then \
+		awk '/^[[:space:]]*(#|$$)/ { next } NF < 2 { \
+			print FILENAME ":" FNR ": a known issue needs a reason after its name"; bad = 1 } \
+			END { exit bad }' $(KNOWN_ISSUES); \
+	fi
+
+test-runs: $(RESULTS)
+
+# Judge one run. It passes when the simulator exits 0 within TEST_TIMEOUT,
+# prints no error, and the testbench prints a line starting with PASS and none
+# starting with FAIL.
+define run_test
+	@mkdir -p $(@D)
+	@log=$(@:.result=.log); name=$(call run_name,$*); seed=$(call run_seed,$*); \
+	start=$$(date +%s); status=0; \
+	timeout --kill-after=30 $(TEST_TIMEOUT) $(2) > $$log 2>&1 < /dev/null || status=$$?; \
+	error=$$(grep -Em 1 '$(3)' $$log || true); \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then why="timed out after $(TEST_TIMEOUT) s"; \
+	elif [ $$status -ne 0 ]; then why="exit status $$status$${error:+, $$error}"; \
+	elif [ -n "$$error" ]; then why="$$error"; \
+	elif grep -q '^FAIL' $$log; then why="the testbench reported FAIL"; \
+	elif ! grep -q '^PASS' $$log; then why="no PASS line"; \
+	else why=""; fi; \
+	verdict=PASS; if [ -n "$$why" ]; then verdict=FAIL; fi; \
+	echo "$$verdict $(1) $$name $$seed $$why" > $@; \
+	printf '%-4s  %-9s  %s seed %s  %ss%s\n' $$verdict $(1) $$name $$seed \
+		$$(( $$(date +%s) - start )) "$${why:+  ($$why, see $$log)}"
+endef
+
+$(BUILD)/sim/runs/%.result:
+	$(call run_test,sim,$(sim_command),$(SIM_ERROR_PATTERN))
+
+$(VERILATOR_DIR)/runs/%.result: $(VERILATOR_BIN)
+	$(call run_test,verilator,$(verilator_command),$(VERILATOR_ERROR_PATTERN))
+
+# Let Verilator decide what to rebuild, because it skips sources that did not
+# change.
+$(VERILATOR_BIN): FORCE
+	@mkdir -p $(@D)
+	@echo "test: building the testbench in Verilator"
+	@verilator $(VERILATOR_FLAGS) --top-module $(TB_TOP) $(addprefix -f ,$(SIM_LISTS)) \
+		-Mdir $(@D) -o $(@F) > $(VERILATOR_DIR)/build.log 2>&1 \
+		|| { tail -n 20 $(VERILATOR_DIR)/build.log; \
+			echo "test: the Verilator build failed, see $(VERILATOR_DIR)/build.log"; exit 1; }
+
+FORCE:
+
+# Count results against the known issues
+define TEST_SUMMARY
+set -eu
+declare -A known=()
+if [ -f $(KNOWN_ISSUES) ]; then
+	while read -r name reason || [ -n "$$name" ]; do
+		case $$name in ''|'#'*) continue ;; esac
+		known[$$name]=$$reason
+	done < $(KNOWN_ISSUES)
+fi
+
+passed=0
+failed=0
+known_failed=0
+declare -A has_test=()
+echo
+echo "Summary"
+for simulator in $(SIMULATORS); do
+	for run in $(TEST_RUNS); do
+		name=$${run%.*}
+		seed=$${run##*.}
+		has_test[$$name]=1
+		result=$(BUILD)/$$simulator/runs/$$run.result
+		verdict=FAIL
+		why="no result, the run did not take place"
+		if [ -s $$result ]; then
+			read -r verdict _ _ _ why < $$result
+		fi
+		if [ "$$verdict" = PASS ]; then
+			passed=$$((passed + 1))
+			if [ -n "$${known[$$name]+listed}" ]; then
+				echo "  known issue $$name passed seed $$seed in $$simulator, so it can leave the list"
+			fi
+		elif [ -n "$${known[$$name]+listed}" ]; then
+			known_failed=$$((known_failed + 1))
+			printf '  KNOWN  %-9s  %s seed %s: %s\n' $$simulator $$name $$seed "$${known[$$name]}"
+		else
+			failed=$$((failed + 1))
+			printf '  FAIL   %-9s  %s seed %s: %s\n' $$simulator $$name $$seed "$$why"
+		fi
+	done
+done
+
+for name in "$${!known[@]}"; do
+	if [ -z "$${has_test[$$name]+run}" ]; then
+		echo "  known issue without a test, $$name: $${known[$$name]}"
+	fi
+done
+if [ $$known_failed -gt 0 ]; then
+	echo "$$known_failed failed runs are known issues from $(KNOWN_ISSUES) and are not counted as failed"
+fi
+echo "$$passed passed, $$failed failed"
+[ $$failed -eq 0 ]
+endef
+export TEST_SUMMARY
+
+# Formatting
+
+format:
+	@$(call need,verible-verilog-format)
+	@echo "format: $(words $(FORMAT_FILES)) files in rtl/ and dv/"
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+		message=$$(verible-verilog-format --inplace $$file 2>&1) || status=1; \
+		if [ -n "$$message" ]; then echo "$$message"; status=1; fi; \
+	done; \
+	exit $$status
+
+format-check:
+	@$(call need,verible-verilog-format)
+	@unformatted=0; \
+	for file in $(FORMAT_FILES); do \
+		if ! message=$$(verible-verilog-format --verify $$file 2>&1 > /dev/null) \
+			|| [ -n "$$message" ]; then \
+			echo "$${message:-$$file: needs formatting}"; unformatted=$$((unformatted + 1)); \
+		fi; \
+	done; \
+	echo "format-check: $$unformatted of $(words $(FORMAT_FILES)) files need formatting or did not parse"; \
+	[ $$unformatted -eq 0 ]
+
+# Synthesis
+
+synth:
+	@$(call need,$(SYNTH_TOOL))
+	@mkdir -p $(BUILD)/synth
+	@echo "synth: $(TOP) at the slow corner, constraints $(SDC)"
+	@$(SYNTH) 2>&1 | tee $(SYNTH_LOG) \
+		|| { echo "synth: FAILED, see $(SYNTH_LOG)"; exit 1; }
+	@echo "synth: results, full log in $(SYNTH_LOG)"
+	@$(SYNTH_SUMMARY) | tee $(BUILD)/synth/summary.txt
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,4 @@
+// Waivers for Verilator lint
+// Give every waiver its reason in a comment on the line above it.
+
+`verilator_config
