@@ -266,3 +266,29 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutation runs
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_ENABLED := dv/mutants/enabled_units
+MUTANT_BUILD := $(BUILD)/mutants
+MUTANT_TIMEOUT ?= 300
+MUTANT_RUN_ARGS := +test={test} +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
+
+.PHONY: mutants
+
+# Apply each row of the table to its own copy of the RTL and run its test in
+# Verilator. Only units named in MUTANT_ENABLED can fail the target.
+mutants:
+	@scripts/mutants/run \
+		--table $(MUTANT_TABLE) \
+		--enabled $(MUTANT_ENABLED) \
+		--tests $(TEST_LIST) \
+		--lists '$(SIM_LISTS)' \
+		--top $(TB_TOP) \
+		--flags '$(VERILATOR_FLAGS)' \
+		--run-args '$(MUTANT_RUN_ARGS)' \
+		--error-pattern '$(VERILATOR_ERROR_PATTERN)' \
+		--build $(MUTANT_BUILD) \
+		--jobs $(JOBS) \
+		--timeout $(MUTANT_TIMEOUT)
