@@ -15,7 +15,9 @@ rtl/lsc_ctrl_if.sv
 rtl/lsc_mapwin_if.sv
 rtl/lsc_event_if.sv
 rtl/lsc_ram_1r1w.sv
+rtl/lsc_sched_pkg.sv
 rtl/lsc_sched_cadence.sv
+rtl/lsc_sched_push.sv
 rtl/lsc_sched_queue.sv
 rtl/lsc_sched_grant.sv
 rtl/lsc_sched_mask.sv

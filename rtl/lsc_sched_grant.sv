@@ -1,0 +1,424 @@
+// Phase-0 decisions: requests, grants, patch and context rounds, arming
+
+module lsc_sched_grant
+  import lsc_pkg::*;
+  import lsc_sched_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               boundary,
+    input  round_t                             round,
+    input  patch_cfg_t                         patch_cfg      [NumPatches],
+    input  head_t                              head           [NumPatches],
+    input  qidx_t                              head_rank      [NumPatches],
+    output logic              [NumPatches-1:0] pop,
+           lsc_alloc_if.sched                  alloc,
+           lsc_plan_if.src                     plan,
+    input  logic              [    NumCtx-1:0] ctx_done,
+    output logic              [    NumCtx-1:0] ctx_busy,
+    output logic              [NumPatches-1:0] h_start,
+    output logic                               arm_valid,
+    output cond_idx_t                          arm_idx,
+    input  logic              [NumPatches-1:0] release_patch,
+    output action_e                            action_next    [NumPatches],
+    output logic              [NumPatches-1:0] in_mask_next,
+    output logic              [    NumCtx-1:0] ctx_active_next,
+    output logic              [NumPatches-1:0] in_mask,
+    output logic              [    NumCtx-1:0] ctx_active
+);
+
+  localparam int unsigned PortW = $clog2(NumCtx);
+
+  // Patch rounds: state is the last decided round, state_cur the one before
+  patch_state_e                  state           [NumPatches];
+  patch_state_e                  state_cur       [NumPatches];
+  logic         [    CountW-1:0] left            [NumPatches];
+  logic                          merge_xx        [NumPatches];
+  logic                          basis_x         [NumPatches];
+  ctx_t                          merge_ctx       [NumPatches];
+  logic         [NumPatches-1:0] held;
+
+  // Context rounds
+  ctx_mode_e                     mode            [    NumCtx];
+  dist_t                         ctx_left        [    NumCtx];
+
+  // Request view of each head, indexed by the instruction's patch A
+  queued_t                       instr           [NumPatches];
+  opcode_e                       opcode          [NumPatches];
+  patch_t                        patch_b         [NumPatches];
+  ctx_t                          ctx             [NumPatches];
+  dist_t                         length          [NumPatches];
+  logic         [NumPatches-1:0] free;
+  logic         [NumPatches-1:0] merge_end;
+  logic         [NumPatches-1:0] request;
+  logic         [NumPatches-1:0] needs_ctx;
+  logic         [NumPatches-1:0] needs_entry;
+  logic         [NumPatches-1:0] ctx_ok;
+  logic         [NumPatches-1:0] entry_candidate;
+  logic         [NumPatches-1:0] grant;
+  logic         [       PortW:0] port            [NumPatches];
+  logic         [    NumCtx-1:0] ctx_free;
+
+  // Per-patch start and next round
+  logic         [NumPatches-1:0] start;
+  patch_state_e                  state_next      [NumPatches];
+  logic         [    CountW-1:0] left_next       [NumPatches];
+  logic         [NumPatches-1:0] arm_pop;
+  logic         [NumPatches-1:0] arm_hold;
+
+  // Per-context next round
+  ctx_mode_e                     mode_next       [    NumCtx];
+  dist_t                         ctx_left_next   [    NumCtx];
+  ctx_plan_t                     plan_next       [    NumCtx];
+  logic         [    NumCtx-1:0] ctx_grant;
+
+  function automatic logic idle_like(patch_state_e value);
+    return value == PatchIdle || value == PatchHeld;
+  endfunction
+
+  // Patches whose current operation ends with this round
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      free[p] = !held[p] && (state[p] == PatchIdle || state[p] == PatchHeld ||
+                             state[p] == PatchSplit || state[p] == PatchMeasure ||
+                             ((state[p] == PatchRotate || state[p] == PatchWait) && left[p] == '0));
+      merge_end[p] = (state[p] == PatchMerge && left[p] == '0) || state[p] == PatchMerged;
+    end
+  end
+
+  // Requests from heads that head all their patches
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      logic owner;
+      logic joined;
+      logic enabled;
+      logic ready;
+      logic two;
+      instr[p] = head[p].instr;
+      opcode[p] = instr[p].opcode;
+      patch_b[p] = instr[p].patch_b;
+      ctx[p] = instr[p].ctx;
+      two = two_patch(opcode[p]);
+      length[p] = patch_cfg[p].distance;
+      if (two && patch_cfg[patch_b[p]].distance > length[p]) begin
+        length[p] = patch_cfg[patch_b[p]].distance;
+      end
+
+      owner = head[p].valid && instr[p].patch_a == patch_t'(p);
+      joined = !two || (head[patch_b[p]].valid && head[patch_b[p]].entry == head[p].entry);
+      enabled = patch_cfg[p].enable && (!two || patch_cfg[patch_b[p]].enable);
+      needs_ctx[p] = opcode[p] inside {OpMergeZz, OpMergeXx, OpMeasure};
+      needs_entry[p] = needs_ctx[p] || opcode[p] == OpSplit;
+      case (opcode[p])
+        OpMergeZz, OpMergeXx: ready = free[p] && free[patch_b[p]];
+        OpSplit: begin
+          ready = merge_end[p] && merge_end[patch_b[p]] && merge_ctx[p] == ctx[p] &&
+              merge_ctx[patch_b[p]] == ctx[p];
+        end
+        OpMeasure, OpRotate, OpIdle: ready = free[p];
+        default: ready = 1'b0;
+      endcase
+      request[p] = boundary && owner && joined && enabled && ready;
+    end
+  end
+
+  // Contexts with nothing open and nothing running into the next round
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_free[c] = !ctx_busy[c] && mode[c] != CtxMerge && mode[c] != CtxMerged;
+    end
+  end
+
+  // Grant oldest first: one request per context, entries within the free count
+  always_comb begin
+    for (int i = 0; i < NumPatches; i++) begin
+      logic older_claim;
+      older_claim = 1'b0;
+      for (int j = 0; j < NumPatches; j++) begin
+        if (j != i && request[j] && needs_ctx[j] && ctx[j] == ctx[i] &&
+            head_rank[j] < head_rank[i]) begin
+          older_claim = 1'b1;
+        end
+      end
+      ctx_ok[i] = !needs_ctx[i] || (ctx_free[ctx[i]] && !older_claim);
+      entry_candidate[i] = request[i] && needs_entry[i] && ctx_ok[i];
+    end
+    for (int i = 0; i < NumPatches; i++) begin
+      port[i] = '0;
+      for (int j = 0; j < NumPatches; j++) begin
+        if (j != i && entry_candidate[j] && head_rank[j] < head_rank[i]) begin
+          port[i] += 1'b1;
+        end
+      end
+      grant[i] = request[i] && ctx_ok[i] &&
+          (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
+    end
+  end
+
+  // Patches started by a grant of the instruction at their head
+  always_comb begin
+    for (int x = 0; x < NumPatches; x++) begin
+      start[x] = head[x].valid && grant[instr[x].patch_a] &&
+          head[instr[x].patch_a].entry == head[x].entry;
+      h_start[x] = start[x] && opcode[x] == OpRotate;
+    end
+  end
+
+  // Arm one conditional per cycle; a non-Pauli one waits for an idle patch
+  always_comb begin
+    arm_pop  = '0;
+    arm_hold = '0;
+    for (int x = NumPatches - 1; x >= 0; x--) begin
+      logic pauli;
+      logic eligible;
+      pauli = instr[x].cond_pauli;
+      eligible = head[x].valid && opcode[x] == OpCond &&
+          (pauli || (!held[x] && patch_cfg[x].enable &&
+                     idle_like(state_cur[x]) && idle_like(state[x])));
+      if (eligible) begin
+        arm_pop = '0;
+        arm_hold = '0;
+        arm_pop[x] = 1'b1;
+        arm_hold[x] = !pauli;
+      end
+    end
+    pop = start | arm_pop;
+  end
+
+  // Next round of each patch
+  always_comb begin
+    for (int x = 0; x < NumPatches; x++) begin
+      state_next[x] = PatchIdle;
+      left_next[x]  = '0;
+      if (held[x] || arm_hold[x]) begin
+        state_next[x] = PatchHeld;
+      end else if (state[x] == PatchMerge && left[x] != '0) begin
+        state_next[x] = PatchMerge;
+        left_next[x]  = left[x] - 1'b1;
+      end else if (merge_end[x]) begin
+        state_next[x] = start[x] ? PatchSplit : PatchMerged;
+      end else if ((state[x] == PatchRotate || state[x] == PatchWait) && left[x] != '0) begin
+        state_next[x] = state[x];
+        left_next[x]  = left[x] - 1'b1;
+      end else if (start[x]) begin
+        case (opcode[x])
+          OpMergeZz, OpMergeXx: begin
+            state_next[x] = PatchMerge;
+            left_next[x]  = CountW'(length[instr[x].patch_a]) - 1'b1;
+          end
+          OpMeasure: state_next[x] = PatchMeasure;
+          OpRotate: begin
+            state_next[x] = PatchRotate;
+            left_next[x]  = CountW'(patch_cfg[x].distance) - 1'b1;
+          end
+          default: begin
+            state_next[x] = PatchWait;
+            left_next[x]  = instr[x].count - 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Patch view of the next round for the mask builder
+  always_comb begin
+    for (int x = 0; x < NumPatches; x++) begin
+      logic xx;
+      logic bx;
+      xx = start[x] ? opcode[x] == OpMergeXx : merge_xx[x];
+      bx = start[x] ? instr[x].basis_x : basis_x[x];
+      in_mask_next[x] = patch_cfg[x].enable && state_next[x] != PatchMeasure;
+      case (state_next[x])
+        PatchMerge, PatchMerged: action_next[x] = xx ? ActMergeXx : ActMergeZz;
+        PatchSplit: action_next[x] = ActSplit;
+        PatchMeasure: action_next[x] = bx ? ActMeasureX : ActMeasureZ;
+        PatchRotate: action_next[x] = ActRotate;
+        default: action_next[x] = ActIdle;
+      endcase
+      if (!patch_cfg[x].enable) begin
+        action_next[x] = ActOff;
+      end
+    end
+  end
+
+  // Next round of each context and its plan
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic split_start;
+      logic [PortW-1:0] split_port;
+      op_id_t split_id;
+      mode_next[c] = CtxNone;
+      ctx_left_next[c] = '0;
+      plan_next[c] = '0;
+      split_start = 1'b0;
+      split_port = '0;
+      split_id = '0;
+      ctx_grant[c] = 1'b0;
+      for (int i = 0; i < NumPatches; i++) begin
+        if (grant[i] && ctx[i] == ctx_t'(c)) begin
+          case (opcode[i])
+            OpMergeZz, OpMergeXx: begin
+              mode_next[c] = CtxMerge;
+              ctx_left_next[c] = length[i] - 1'b1;
+              plan_next[c].entry = alloc.free_idx[port[i][PortW-1:0]];
+              plan_next[c].op_id = instr[i].op_id;
+              plan_next[c].last_round = length[i] == dist_t'(1);
+            end
+            OpMeasure: begin
+              mode_next[c] = CtxMeasure;
+              plan_next[c].entry = alloc.free_idx[port[i][PortW-1:0]];
+              plan_next[c].op_id = instr[i].op_id;
+              plan_next[c].last_round = 1'b1;
+            end
+            OpSplit: begin
+              split_start = 1'b1;
+              split_port = port[i][PortW-1:0];
+              split_id = instr[i].op_id;
+            end
+            default: ;
+          endcase
+        end
+      end
+      if (mode_next[c] != CtxNone) begin
+        ctx_grant[c] = 1'b1;
+        plan_next[c].active = 1'b1;
+        plan_next[c].entry_valid = 1'b1;
+        plan_next[c].parity_round = 1'b1;
+      end else if (mode[c] == CtxMerge && ctx_left[c] != '0) begin
+        mode_next[c] = CtxMerge;
+        ctx_left_next[c] = ctx_left[c] - 1'b1;
+        plan_next[c] = plan.ctx[c];
+        plan_next[c].parity_round = 1'b0;
+        plan_next[c].last_round = ctx_left[c] == dist_t'(1);
+      end else if (mode[c] == CtxMerge || mode[c] == CtxMerged) begin
+        plan_next[c].active = 1'b1;
+        if (split_start) begin
+          mode_next[c] = CtxSplit;
+          plan_next[c].entry_valid = 1'b1;
+          plan_next[c].entry = alloc.free_idx[split_port];
+          plan_next[c].op_id = split_id;
+          plan_next[c].parity_round = 1'b1;
+          plan_next[c].last_round = 1'b1;
+        end else begin
+          mode_next[c] = CtxMerged;
+          plan_next[c].op_id = plan.ctx[c].op_id;
+        end
+      end
+      ctx_active_next[c] = plan_next[c].active;
+    end
+  end
+
+  // Patch state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int x = 0; x < NumPatches; x++) begin
+        state[x] <= PatchIdle;
+        state_cur[x] <= PatchIdle;
+        left[x] <= '0;
+        merge_xx[x] <= 1'b0;
+        basis_x[x] <= 1'b0;
+        merge_ctx[x] <= '0;
+      end
+      in_mask <= '0;
+    end else if (boundary) begin
+      for (int x = 0; x < NumPatches; x++) begin
+        state[x] <= state_next[x];
+        state_cur[x] <= state[x];
+        left[x] <= left_next[x];
+        if (start[x]) begin
+          merge_xx[x]  <= opcode[x] == OpMergeXx;
+          basis_x[x]   <= instr[x].basis_x;
+          merge_ctx[x] <= ctx[x];
+        end
+      end
+      in_mask <= in_mask_next;
+    end
+  end
+
+  // Holds by armed non-Pauli conditionals
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= (held & ~release_patch) | arm_hold;
+    end
+  end
+
+  // Arming strobe
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_valid <= 1'b0;
+      arm_idx   <= '0;
+    end else begin
+      arm_valid <= |arm_pop;
+      for (int x = 0; x < NumPatches; x++) begin
+        if (arm_pop[x]) begin
+          arm_idx <= head[x].instr.cond_idx;
+        end
+      end
+    end
+  end
+
+  // Context state and busy flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        mode[c] <= CtxNone;
+        ctx_left[c] <= '0;
+        plan.ctx[c] <= '0;
+      end
+      ctx_busy   <= '0;
+      ctx_active <= '0;
+    end else begin
+      if (boundary) begin
+        for (int c = 0; c < NumCtx; c++) begin
+          mode[c] <= mode_next[c];
+          ctx_left[c] <= ctx_left_next[c];
+          plan.ctx[c] <= plan_next[c];
+        end
+        ctx_active <= ctx_active_next;
+      end
+      ctx_busy <= (ctx_busy & ~ctx_done) | ctx_grant;
+    end
+  end
+
+  // Plan strobe in phase 1
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan.valid <= 1'b0;
+      plan.round <= '0;
+    end else begin
+      plan.valid <= boundary;
+      if (boundary) begin
+        plan.round <= round + 1'b1;
+      end
+    end
+  end
+
+  // Commit entries of the granted merges, splits and measures, in phase 1
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NumCtx; k++) begin
+        alloc.valid[k]  <= 1'b0;
+        alloc.entry[k]  <= '0;
+        alloc.op_id[k]  <= '0;
+        alloc.target[k] <= '0;
+        alloc.pauli[k]  <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NumCtx; k++) begin
+        alloc.valid[k] <= 1'b0;
+        for (int i = 0; i < NumPatches; i++) begin
+          if (grant[i] && needs_entry[i] && port[i] == (PortW + 1)'(k)) begin
+            alloc.valid[k]  <= 1'b1;
+            alloc.entry[k]  <= alloc.free_idx[k];
+            alloc.op_id[k]  <= instr[i].op_id;
+            alloc.target[k] <= instr[i].target;
+            alloc.pauli[k]  <= instr[i].pauli;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,154 @@
+// Instruction push checks and merge sequence tracking
+
+module lsc_sched_push
+  import lsc_pkg::*;
+  import lsc_sched_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       push_valid,
+    input  instr_t                     push_instr,
+    input  cond_idx_t                  cond_idx,
+    input  logic                       queue_full,
+    input  logic                       id_in_flight,
+    input  logic                       cond_ok,
+    input  refuse_e                    cond_reason,
+    output logic                       push_ok,
+    output refuse_e                    push_reason,
+    output logic                       accept,
+    output logic                       accept_cond,
+    output logic                       accept_op,
+    output queued_t                    entry,
+    output logic      [NumPatches-1:0] push_patches
+);
+
+  // Merge pushed without its split, per patch
+  logic   [NumPatches-1:0] pending;
+  patch_t                  partner      [NumPatches];
+  ctx_t                    merge_ctx    [NumPatches];
+
+  logic   [           3:0] opcode_raw;
+  logic   [           1:0] role;
+  gate_t                   gate;
+  logic                    is_merge;
+  logic                    is_split;
+  logic                    is_measure;
+  logic                    is_cond;
+  logic                    two;
+  logic                    needs_id;
+  logic                    bad_field;
+  logic                    not_built;
+  logic                    bad_sequence;
+
+  // Decode
+  always_comb begin
+    opcode_raw = push_instr[InstrOpLsb+:4];
+    role = push_instr[InstrRoleLsb+:2];
+    gate = push_instr[InstrCondGateLsb+:GateW];
+    entry.opcode = opcode_e'(opcode_raw);
+    entry.patch_a = push_instr[InstrPatchALsb+:PatchW];
+    entry.patch_b = push_instr[InstrPatchBLsb+:PatchW];
+    entry.ctx = push_instr[InstrCtxLsb+:CtxW];
+    entry.op_id = push_instr[InstrOpIdLsb+:OpIdW];
+    entry.target = push_instr[InstrTargetLsb+:PatchW];
+    entry.pauli = push_instr[InstrPauliLsb+:2];
+    entry.basis_x = push_instr[InstrBasisXBit];
+    entry.count = push_instr[InstrCountLsb+:CountW];
+    entry.cond_pauli = push_instr[InstrCondPauliBit];
+    entry.cond_idx = cond_idx;
+    is_merge = entry.opcode == OpMergeZz || entry.opcode == OpMergeXx;
+    is_split = entry.opcode == OpSplit;
+    is_measure = entry.opcode == OpMeasure;
+    is_cond = entry.opcode == OpCond;
+    two = is_merge || is_split;
+    needs_id = two || is_measure;
+  end
+
+  // Field checks
+  always_comb begin
+    bad_field = opcode_raw > 4'(OpCond);
+    if (two) begin
+      bad_field |= entry.patch_a == entry.patch_b;
+      bad_field |= entry.target != entry.patch_a && entry.target != entry.patch_b;
+    end
+    if (is_measure) begin
+      bad_field |= entry.target != entry.patch_a;
+    end
+    if (entry.opcode == OpIdle) begin
+      bad_field |= entry.count == '0;
+    end
+    if (is_cond) begin
+      bad_field |= !entry.cond_pauli && gate == '0;
+    end
+    not_built = two && role != 2'(RoleLocal);
+  end
+
+  // Sequence rule: a merge is followed on both patches by its own split
+  always_comb begin
+    if (is_merge) begin
+      bad_sequence = pending[entry.patch_a] || pending[entry.patch_b];
+    end else if (is_split) begin
+      bad_sequence = !pending[entry.patch_a] || partner[entry.patch_a] != entry.patch_b ||
+          merge_ctx[entry.patch_a] != entry.ctx;
+    end else begin
+      bad_sequence = pending[entry.patch_a];
+    end
+  end
+
+  // Refusal priority
+  always_comb begin
+    push_reason = RefuseNone;
+    if (bad_field) begin
+      push_reason = RefuseBadField;
+    end else if (not_built) begin
+      push_reason = RefuseNotBuilt;
+    end else if (bad_sequence) begin
+      push_reason = RefuseSequence;
+    end else if (queue_full) begin
+      push_reason = RefuseQueueFull;
+    end else if (is_cond && !cond_ok) begin
+      push_reason = (cond_reason == RefuseNone) ? RefuseCondFull : cond_reason;
+    end else if (needs_id && id_in_flight) begin
+      push_reason = RefuseIdBusy;
+    end
+    push_ok = push_reason == RefuseNone;
+    accept = push_valid && push_ok;
+    accept_cond = accept && is_cond;
+    accept_op = accept && needs_id;
+  end
+
+  // Patches whose queues take the instruction
+  always_comb begin
+    push_patches = '0;
+    push_patches[entry.patch_a] = 1'b1;
+    if (two) begin
+      push_patches[entry.patch_b] = 1'b1;
+    end
+  end
+
+  // Tracker update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+      for (int p = 0; p < NumPatches; p++) begin
+        partner[p]   <= '0;
+        merge_ctx[p] <= '0;
+      end
+    end else if (accept && is_merge) begin
+      pending[entry.patch_a]   <= 1'b1;
+      partner[entry.patch_a]   <= entry.patch_b;
+      merge_ctx[entry.patch_a] <= entry.ctx;
+      pending[entry.patch_b]   <= 1'b1;
+      partner[entry.patch_b]   <= entry.patch_a;
+      merge_ctx[entry.patch_b] <= entry.ctx;
+    end else if (accept && is_split) begin
+      pending[entry.patch_a] <= 1'b0;
+      pending[entry.patch_b] <= 1'b0;
+    end
+  end
+
+  // Link fields are used once cross-instance roles are built
+  logic unused_fields;
+  assign unused_fields = ^{push_instr[InstrLinkWestBit], push_instr[InstrLinkTagLsb+:2], push_instr[27:16]};
+
+endmodule

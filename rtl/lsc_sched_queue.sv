@@ -1,0 +1,224 @@
+// Instruction queue: payload array, per-patch index queues and head registers
+
+module lsc_sched_queue
+  import lsc_pkg::*;
+  import lsc_sched_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     push_en,
+    input  queued_t                  push_entry,
+    input  logic    [NumPatches-1:0] push_patches,
+    input  logic    [NumPatches-1:0] pop,
+    output head_t                    head        [NumPatches],
+    output qidx_t                    head_rank   [NumPatches],
+    output logic    [      QueueW:0] level,
+    output logic                     full
+);
+
+  localparam int unsigned PayloadW = $bits(queued_t);
+  localparam int unsigned PatchCountW = $clog2(NumPatches + 1);
+
+  // Payload entries in use and their push order among live entries
+  logic    [ QueueDepth-1:0] live;
+  qidx_t                     rank         [QueueDepth];
+
+  // Index queues
+  qidx_t                     fifo_mem     [NumPatches] [QueueDepth];
+  qidx_t                     rd_ptr       [NumPatches];
+  qidx_t                     wr_ptr       [NumPatches];
+  logic    [       QueueW:0] fifo_count   [NumPatches];
+  qidx_t                     first        [NumPatches];
+
+  // Head registers
+  logic                      head_valid   [NumPatches];
+  qidx_t                     head_entry   [NumPatches];
+  queued_t                   head_payload [NumPatches];
+
+  // Refill read in flight
+  logic                      refill_valid;
+  patch_t                    refill_patch;
+  qidx_t                     refill_entry;
+  patch_t                    refill_next;
+  logic                      read_en;
+  patch_t                    read_patch;
+  queued_t                   read_data;
+
+  qidx_t                     alloc_idx;
+  logic    [ NumPatches-1:0] pop_valid;
+  logic    [ NumPatches-1:0] free_by;
+  logic    [ QueueDepth-1:0] free_mask;
+  logic    [PatchCountW-1:0] free_count;
+  logic    [       QueueW:0] new_rank;
+
+  // Lowest free payload entry
+  always_comb begin
+    alloc_idx = '0;
+    for (int e = QueueDepth - 1; e >= 0; e--) begin
+      if (!live[e]) begin
+        alloc_idx = qidx_t'(e);
+      end
+    end
+    full = level == (QueueW + 1)'(QueueDepth);
+  end
+
+  // Entries freed by started or armed instructions, counted at patch A only
+  always_comb begin
+    free_mask  = '0;
+    free_count = '0;
+    for (int p = 0; p < NumPatches; p++) begin
+      pop_valid[p] = pop[p] && head_valid[p];
+      free_by[p]   = pop_valid[p] && head_payload[p].patch_a == patch_t'(p);
+      head_rank[p] = rank[head_entry[p]];
+      if (free_by[p]) begin
+        free_mask[head_entry[p]] = 1'b1;
+        free_count += 1'b1;
+      end
+    end
+    new_rank = level - (QueueW + 1)'(free_count);
+  end
+
+  // Occupancy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live  <= '0;
+      level <= '0;
+    end else begin
+      live  <= (live & ~free_mask) | ((QueueDepth)'(push_en) << alloc_idx);
+      level <= new_rank + (QueueW + 1)'(push_en);
+    end
+  end
+
+  // Keep ranks dense: every entry moves down by the freed entries older than it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        rank[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        logic [PatchCountW-1:0] older_freed;
+        older_freed = '0;
+        for (int p = 0; p < NumPatches; p++) begin
+          if (free_by[p] && head_rank[p] < rank[e]) begin
+            older_freed += 1'b1;
+          end
+        end
+        if (push_en && alloc_idx == qidx_t'(e)) begin
+          rank[e] <= new_rank[QueueW-1:0];
+        end else begin
+          rank[e] <= rank[e] - qidx_t'(older_freed);
+        end
+      end
+    end
+  end
+
+  // Payload array
+  lsc_ram_1r1w #(
+      .Depth(QueueDepth),
+      .Width(PayloadW)
+  ) u_payload (
+      .clk    (clk),
+      .wr_en  (push_en),
+      .wr_addr(alloc_idx),
+      .wr_data(push_entry),
+      .rd_en  (read_en),
+      .rd_addr(first[read_patch]),
+      .rd_data(read_data)
+  );
+
+  // Index queue storage
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPatches; p++) begin
+      if (push_en && push_patches[p]) begin
+        fifo_mem[p][wr_ptr[p]] <= alloc_idx;
+      end
+    end
+  end
+
+  // Index queue pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPatches; p++) begin
+        rd_ptr[p] <= '0;
+        wr_ptr[p] <= '0;
+        fifo_count[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPatches; p++) begin
+        logic push_here;
+        push_here = push_en && push_patches[p];
+        if (push_here) begin
+          wr_ptr[p] <= wr_ptr[p] + 1'b1;
+        end
+        if (pop_valid[p]) begin
+          rd_ptr[p] <= rd_ptr[p] + 1'b1;
+        end
+        fifo_count[p] <= fifo_count[p] + (QueueW + 1)'(push_here) - (QueueW + 1)'(pop_valid[p]);
+      end
+    end
+  end
+
+  // Pick one empty head register to refill, round robin
+  always_comb begin
+    read_en = 1'b0;
+    read_patch = '0;
+    for (int p = 0; p < NumPatches; p++) begin
+      first[p] = fifo_mem[p][rd_ptr[p]];
+    end
+    for (int i = NumPatches - 1; i >= 0; i--) begin
+      patch_t candidate;
+      candidate = refill_next + patch_t'(i);
+      if (fifo_count[candidate] != '0 && !head_valid[candidate] &&
+          !(refill_valid && refill_patch == candidate)) begin
+        read_en = 1'b1;
+        read_patch = candidate;
+      end
+    end
+  end
+
+  // Refill read and head registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_valid <= 1'b0;
+      refill_patch <= '0;
+      refill_entry <= '0;
+      refill_next  <= '0;
+      for (int p = 0; p < NumPatches; p++) begin
+        head_valid[p] <= 1'b0;
+        head_entry[p] <= '0;
+      end
+    end else begin
+      refill_valid <= read_en;
+      if (read_en) begin
+        refill_patch <= read_patch;
+        refill_entry <= first[read_patch];
+        refill_next  <= read_patch + 1'b1;
+      end
+      for (int p = 0; p < NumPatches; p++) begin
+        if (pop_valid[p]) begin
+          head_valid[p] <= 1'b0;
+        end else if (refill_valid && refill_patch == patch_t'(p)) begin
+          head_valid[p] <= 1'b1;
+          head_entry[p] <= refill_entry;
+        end
+      end
+    end
+  end
+
+  // Head payloads are data and are qualified by head_valid
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPatches; p++) begin
+      if (refill_valid && refill_patch == patch_t'(p)) begin
+        head_payload[p] <= read_data;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      head[p] = '{valid: head_valid[p], entry: head_entry[p], instr: head_payload[p]};
+    end
+  end
+
+endmodule
