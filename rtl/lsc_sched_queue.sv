@@ -31,7 +31,7 @@ module lsc_sched_queue
   qidx_t                     first        [NumPatches];
 
   // Head registers
-  logic                      head_valid   [NumPatches];
+  logic    [ NumPatches-1:0] head_valid;
   qidx_t                     head_entry   [NumPatches];
   queued_t                   head_payload [NumPatches];
 
@@ -184,8 +184,8 @@ module lsc_sched_queue
       refill_patch <= '0;
       refill_entry <= '0;
       refill_next  <= '0;
+      head_valid   <= '0;
       for (int p = 0; p < NumPatches; p++) begin
-        head_valid[p] <= 1'b0;
         head_entry[p] <= '0;
       end
     end else begin

@@ -1,0 +1,1 @@
+rtl/checkers/lsc_sched_checker.sv

@@ -1,0 +1,194 @@
+// Scheduler checker
+
+module lsc_sched_checker
+  import lsc_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    running,
+    input logic                    boundary,
+    input phase_t                  phase,
+    input logic                    mask_tvalid,
+    input logic                    mask_tready,
+    input logic   [          63:0] mask_tdata,
+    input logic                    mask_tlast,
+    input logic                    plan_valid,
+    input logic                    expect_valid,
+    input logic   [      EntryW:0] free_count,
+    input logic                    alloc_valid [    NumCtx],
+    input entry_t                  alloc_entry [    NumCtx],
+    input logic   [    NumCtx-1:0] ctx_busy,
+    input logic   [    NumCtx-1:0] ctx_grant,
+    input logic   [NumPatches-1:0] grant,
+    input logic   [NumPatches-1:0] needs_ctx,
+    input ctx_t                    request_ctx [NumPatches],
+    input logic   [      QueueW:0] queue_level,
+    input logic   [QueueDepth-1:0] live,
+    input logic   [      QueueW:0] fifo_count  [NumPatches],
+    input logic   [NumPatches-1:0] pop,
+    input logic   [NumPatches-1:0] head_valid,
+    input logic                    frame_start,
+    input logic                    asked_valid,
+    input logic                    buffer_full
+);
+
+  localparam int unsigned BeatCountW = $clog2(MaskFrameBeats + 1);
+
+  // Beats of the frame on the stream
+  logic [BeatCountW-1:0] beat_count;
+  logic                  reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_count <= '0;
+      reset_seen <= 1'b1;
+    end else begin
+      reset_seen <= 1'b0;
+      if (mask_tvalid && mask_tready) begin
+        beat_count <= mask_tlast ? '0 : beat_count + 1'b1;
+      end
+    end
+  end
+
+  // Mask stream quiet after a reset edge and in the cycle after reset
+  a_mask_reset :
+  assert property (@(posedge clk) reset_seen === 1'b1 |-> !mask_tvalid);
+
+  // Mask stream handshake
+  a_mask_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_tvalid && !mask_tready |=> mask_tvalid && $stable(
+      mask_tdata
+  ) && $stable(
+      mask_tlast
+  ));
+
+  // Frame of a header and 16 mask beats
+  a_mask_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_tvalid |-> mask_tlast == (beat_count == BeatCountW'(MaskFrameBeats - 1)));
+
+  // Header fields above the action codes are zero
+  a_mask_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_tvalid && beat_count == '0 |-> mask_tdata[63:48] == '0);
+
+  // Cadence
+  a_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary == (running && phase == '0));
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) running |=> running && phase == $past(
+      phase
+  ) + 1'b1);
+
+  a_plan_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid |-> running && phase == phase_t'(1));
+
+  a_expect_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_valid |-> running && phase == phase_t'(2));
+
+  // Grants at most one per context and never of a busy context
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    logic [NumPatches-1:0] claims;
+    always_comb begin
+      for (int i = 0; i < NumPatches; i++) begin
+        claims[i] = grant[i] && needs_ctx[i] && request_ctx[i] == ctx_t'(c);
+      end
+    end
+
+    a_one_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(claims) <= 1);
+
+    a_busy_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_grant[c] |-> !ctx_busy[c]);
+
+    a_grant_boundary :
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_grant[c] |-> boundary);
+  end
+
+  // Commit entries within the free count of the phase-0 cycle, each once
+  logic [NumCtx-1:0] alloc_mask;
+  always_comb begin
+    for (int k = 0; k < NumCtx; k++) begin
+      alloc_mask[k] = alloc_valid[k];
+    end
+  end
+
+  a_alloc_count :
+  assert property (@(posedge clk) disable iff (!rst_n) |alloc_mask |-> $countones(
+      alloc_mask
+  ) <= $past(
+      free_count
+  ));
+
+  a_alloc_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) |alloc_mask |-> plan_valid);
+
+  for (genvar j = 0; j < NumCtx; j++) begin : g_alloc
+    for (genvar k = j + 1; k < NumCtx; k++) begin : g_pair
+      a_alloc_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_valid[j] && alloc_valid[k] |-> alloc_entry[j] != alloc_entry[k]);
+    end
+  end
+
+  // Queue occupancy
+  a_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_level <= (QueueW + 1)'(QueueDepth) && $countones(
+      live
+  ) == queue_level);
+
+  for (genvar p = 0; p < NumPatches; p++) begin : g_fifo
+    a_fifo_level :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_count[p] <= queue_level);
+
+    a_fifo_head :
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[p] |-> fifo_count[p] != '0);
+
+    a_fifo_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[p] |-> head_valid[p]);
+  end
+
+  // Mask buffer takes one beat per cycle and never overflows
+  a_buffer_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_start && asked_valid));
+
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frame_start || asked_valid) |-> !buffer_full || (mask_tvalid && mask_tready));
+
+endmodule
+
+bind lsc_sched lsc_sched_checker u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .running     (running),
+    .boundary    (boundary),
+    .phase       (phase),
+    .mask_tvalid (mask_tvalid),
+    .mask_tready (mask_tready),
+    .mask_tdata  (mask_tdata),
+    .mask_tlast  (mask_tlast),
+    .plan_valid  (plan.valid),
+    .expect_valid(expect_words.valid),
+    .free_count  (alloc.free_count),
+    .alloc_valid (alloc.valid),
+    .alloc_entry (alloc.entry),
+    .ctx_busy    (mask_map.ctx_busy),
+    .ctx_grant   (u_grant.ctx_grant),
+    .grant       (u_grant.grant),
+    .needs_ctx   (u_grant.needs_ctx),
+    .request_ctx (u_grant.ctx),
+    .queue_level (ctrl.queue_level),
+    .live        (u_queue.live),
+    .fifo_count  (u_queue.fifo_count),
+    .pop         (pop),
+    .head_valid  (u_queue.head_valid),
+    .frame_start (u_mask.frame_start),
+    .asked_valid (u_mask.asked_valid),
+    .buffer_full (u_mask.buf_valid[2])
+);
