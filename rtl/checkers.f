@@ -1,1 +1,3 @@
 rtl/checkers/lsc_sched_checker.sv
+rtl/checkers/lsc_ingest_checker.sv
+rtl/checkers/lsc_bmap_checker.sv
