@@ -191,9 +191,15 @@ module lsc_bmap
     end
   end
 
-  logic unused_cadence;
-  assign unused_cadence = ^{cadence.round, cadence.phase, cadence.deadline, cadence.drain,
-      cadence.open_round, cadence.open_valid, cadence.open_bank, cadence.prev_bank,
-      cadence.deadline_phase};
+  // Fields this unit does not use
+  logic unused_inputs;
+  always_comb begin
+    unused_inputs = ^{cadence.round, cadence.phase, cadence.deadline, cadence.drain,
+                      cadence.open_round, cadence.open_valid, cadence.open_bank,
+                      cadence.prev_bank, cadence.deadline_phase};
+    for (int index = 0; index < EntriesPerWin; index++) begin
+      unused_inputs ^= mapwin.wr_data[index*NibbleW+NibbleW-1];
+    end
+  end
 
 endmodule
