@@ -33,6 +33,7 @@ module lsc_sched_grant
   patch_state_e                  state           [NumPatches];
   patch_state_e                  state_cur       [NumPatches];
   logic         [    CountW-1:0] left            [NumPatches];
+  logic         [NumPatches-1:0] last_round;
   logic                          merge_xx        [NumPatches];
   logic                          basis_x         [NumPatches];
   ctx_t                          merge_ctx       [NumPatches];
@@ -50,6 +51,8 @@ module lsc_sched_grant
   dist_t                         length          [NumPatches];
   logic         [NumPatches-1:0] free;
   logic         [NumPatches-1:0] merge_end;
+  logic         [NumPatches-1:0] settled;
+  logic         [NumPatches-1:0] older           [NumPatches];
   logic         [NumPatches-1:0] request;
   logic         [NumPatches-1:0] needs_ctx;
   logic         [NumPatches-1:0] needs_entry;
@@ -63,6 +66,7 @@ module lsc_sched_grant
   logic         [NumPatches-1:0] start;
   patch_state_e                  state_next      [NumPatches];
   logic         [    CountW-1:0] left_next       [NumPatches];
+  logic         [NumPatches-1:0] last_next;
   logic         [NumPatches-1:0] arm_pop;
   logic         [NumPatches-1:0] arm_hold;
 
@@ -81,8 +85,25 @@ module lsc_sched_grant
     for (int p = 0; p < NumPatches; p++) begin
       free[p] = !held[p] && (state[p] == PatchIdle || state[p] == PatchHeld ||
                              state[p] == PatchSplit || state[p] == PatchMeasure ||
-                             ((state[p] == PatchRotate || state[p] == PatchWait) && left[p] == '0));
-      merge_end[p] = (state[p] == PatchMerge && left[p] == '0) || state[p] == PatchMerged;
+                             ((state[p] == PatchRotate || state[p] == PatchWait) && last_round[p]));
+      merge_end[p] = (state[p] == PatchMerge && last_round[p]) || state[p] == PatchMerged;
+    end
+  end
+
+  // Push order among heads that have been in place for a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled <= '0;
+      for (int i = 0; i < NumPatches; i++) begin
+        older[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumPatches; i++) begin
+        settled[i] <= head[i].valid;
+        for (int j = 0; j < NumPatches; j++) begin
+          older[i][j] <= head_rank[i] < head_rank[j];
+        end
+      end
     end
   end
 
@@ -104,8 +125,9 @@ module lsc_sched_grant
         length[p] = patch_cfg[patch_b[p]].distance;
       end
 
-      owner = head[p].valid && instr[p].patch_a == patch_t'(p);
-      joined = !two || (head[patch_b[p]].valid && head[patch_b[p]].entry == head[p].entry);
+      owner = head[p].valid && settled[p] && instr[p].patch_a == patch_t'(p);
+      joined = !two || (head[patch_b[p]].valid && settled[patch_b[p]] &&
+                        head[patch_b[p]].entry == head[p].entry);
       enabled = patch_cfg[p].enable && (!two || patch_cfg[patch_b[p]].enable);
       needs_ctx[p] = opcode[p] inside {OpMergeZz, OpMergeXx, OpMeasure};
       needs_entry[p] = needs_ctx[p] || opcode[p] == OpSplit;
@@ -135,8 +157,7 @@ module lsc_sched_grant
       logic older_claim;
       older_claim = 1'b0;
       for (int j = 0; j < NumPatches; j++) begin
-        if (j != i && request[j] && needs_ctx[j] && ctx[j] == ctx[i] &&
-            head_rank[j] < head_rank[i]) begin
+        if (j != i && request[j] && needs_ctx[j] && ctx[j] == ctx[i] && older[j][i]) begin
           older_claim = 1'b1;
         end
       end
@@ -146,7 +167,7 @@ module lsc_sched_grant
     for (int i = 0; i < NumPatches; i++) begin
       port[i] = '0;
       for (int j = 0; j < NumPatches; j++) begin
-        if (j != i && entry_candidate[j] && head_rank[j] < head_rank[i]) begin
+        if (j != i && entry_candidate[j] && older[j][i]) begin
           port[i] += 1'b1;
         end
       end
@@ -190,30 +211,36 @@ module lsc_sched_grant
     for (int x = 0; x < NumPatches; x++) begin
       state_next[x] = PatchIdle;
       left_next[x]  = '0;
+      last_next[x]  = 1'b1;
       if (held[x] || arm_hold[x]) begin
         state_next[x] = PatchHeld;
-      end else if (state[x] == PatchMerge && left[x] != '0) begin
+      end else if (state[x] == PatchMerge && !last_round[x]) begin
         state_next[x] = PatchMerge;
         left_next[x]  = left[x] - 1'b1;
+        last_next[x]  = left[x] == CountW'(1);
       end else if (merge_end[x]) begin
         state_next[x] = start[x] ? PatchSplit : PatchMerged;
-      end else if ((state[x] == PatchRotate || state[x] == PatchWait) && left[x] != '0) begin
+      end else if ((state[x] == PatchRotate || state[x] == PatchWait) && !last_round[x]) begin
         state_next[x] = state[x];
         left_next[x]  = left[x] - 1'b1;
+        last_next[x]  = left[x] == CountW'(1);
       end else if (start[x]) begin
         case (opcode[x])
           OpMergeZz, OpMergeXx: begin
             state_next[x] = PatchMerge;
             left_next[x]  = CountW'(length[instr[x].patch_a]) - 1'b1;
+            last_next[x]  = length[instr[x].patch_a] == dist_t'(1);
           end
           OpMeasure: state_next[x] = PatchMeasure;
           OpRotate: begin
             state_next[x] = PatchRotate;
             left_next[x]  = CountW'(patch_cfg[x].distance) - 1'b1;
+            last_next[x]  = patch_cfg[x].distance == dist_t'(1);
           end
           default: begin
             state_next[x] = PatchWait;
             left_next[x]  = instr[x].count - 1'b1;
+            last_next[x]  = instr[x].count == CountW'(1);
           end
         endcase
       end
@@ -315,6 +342,7 @@ module lsc_sched_grant
         state[x] <= PatchIdle;
         state_cur[x] <= PatchIdle;
         left[x] <= '0;
+        last_round[x] <= 1'b1;
         merge_xx[x] <= 1'b0;
         basis_x[x] <= 1'b0;
         merge_ctx[x] <= '0;
@@ -325,6 +353,7 @@ module lsc_sched_grant
         state[x] <= state_next[x];
         state_cur[x] <= state[x];
         left[x] <= left_next[x];
+        last_round[x] <= last_next[x];
         if (start[x]) begin
           merge_xx[x]  <= opcode[x] == OpMergeXx;
           basis_x[x]   <= instr[x].basis_x;

@@ -21,6 +21,8 @@ module lsc_sched_queue
 
   // Payload entries in use and their push order among live entries
   logic    [ QueueDepth-1:0] live;
+  logic    [ QueueDepth-1:0] occupied;
+  logic    [       QueueW:0] level_held;
   qidx_t                     rank         [QueueDepth];
 
   // Index queues
@@ -47,45 +49,67 @@ module lsc_sched_queue
   qidx_t                     alloc_idx;
   logic    [ NumPatches-1:0] pop_valid;
   logic    [ NumPatches-1:0] free_by;
+
+  // Entries freed last cycle, applied to the ranks this cycle
+  logic    [ NumPatches-1:0] freeing;
+  qidx_t                     freeing_entry[NumPatches];
+  qidx_t                     freeing_rank [NumPatches];
   logic    [ QueueDepth-1:0] free_mask;
   logic    [PatchCountW-1:0] free_count;
-  logic    [       QueueW:0] new_rank;
+  logic    [       QueueW:0] live_count;
+
+  // Entries freed by started or armed instructions, counted at patch A only
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      pop_valid[p] = pop[p] && head_valid[p];
+      free_by[p]   = pop_valid[p] && head_payload[p].patch_a == patch_t'(p);
+      head_rank[p] = rank[head_entry[p]];
+    end
+  end
+
+  // Frees of the previous cycle
+  always_comb begin
+    free_mask  = '0;
+    free_count = '0;
+    for (int p = 0; p < NumPatches; p++) begin
+      freeing_rank[p] = rank[freeing_entry[p]];
+      if (freeing[p]) begin
+        free_mask[freeing_entry[p]] = 1'b1;
+        free_count += 1'b1;
+      end
+    end
+    occupied = live & ~free_mask;
+    live_count = level_held - (QueueW + 1)'(free_count);
+    level = live_count;
+    full = live_count == (QueueW + 1)'(QueueDepth);
+  end
 
   // Lowest free payload entry
   always_comb begin
     alloc_idx = '0;
     for (int e = QueueDepth - 1; e >= 0; e--) begin
-      if (!live[e]) begin
+      if (!occupied[e]) begin
         alloc_idx = qidx_t'(e);
       end
     end
-    full = level == (QueueW + 1)'(QueueDepth);
-  end
-
-  // Entries freed by started or armed instructions, counted at patch A only
-  always_comb begin
-    free_mask  = '0;
-    free_count = '0;
-    for (int p = 0; p < NumPatches; p++) begin
-      pop_valid[p] = pop[p] && head_valid[p];
-      free_by[p]   = pop_valid[p] && head_payload[p].patch_a == patch_t'(p);
-      head_rank[p] = rank[head_entry[p]];
-      if (free_by[p]) begin
-        free_mask[head_entry[p]] = 1'b1;
-        free_count += 1'b1;
-      end
-    end
-    new_rank = level - (QueueW + 1)'(free_count);
   end
 
   // Occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live  <= '0;
-      level <= '0;
+      live <= '0;
+      level_held <= '0;
+      freeing <= '0;
+      for (int p = 0; p < NumPatches; p++) begin
+        freeing_entry[p] <= '0;
+      end
     end else begin
-      live  <= (live & ~free_mask) | ((QueueDepth)'(push_en) << alloc_idx);
-      level <= new_rank + (QueueW + 1)'(push_en);
+      live <= occupied | ((QueueDepth)'(push_en) << alloc_idx);
+      level_held <= live_count + (QueueW + 1)'(push_en);
+      freeing <= free_by;
+      for (int p = 0; p < NumPatches; p++) begin
+        freeing_entry[p] <= head_entry[p];
+      end
     end
   end
 
@@ -100,12 +124,12 @@ module lsc_sched_queue
         logic [PatchCountW-1:0] older_freed;
         older_freed = '0;
         for (int p = 0; p < NumPatches; p++) begin
-          if (free_by[p] && head_rank[p] < rank[e]) begin
+          if (freeing[p] && freeing_rank[p] < rank[e]) begin
             older_freed += 1'b1;
           end
         end
         if (push_en && alloc_idx == qidx_t'(e)) begin
-          rank[e] <= new_rank[QueueW-1:0];
+          rank[e] <= live_count[QueueW-1:0];
         end else begin
           rank[e] <= rank[e] - qidx_t'(older_freed);
         end

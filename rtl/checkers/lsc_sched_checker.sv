@@ -184,7 +184,7 @@ bind lsc_sched lsc_sched_checker u_checker (
     .needs_ctx   (u_grant.needs_ctx),
     .request_ctx (u_grant.ctx),
     .queue_level (ctrl.queue_level),
-    .live        (u_queue.live),
+    .live        (u_queue.occupied),
     .fifo_count  (u_queue.fifo_count),
     .pop         (pop),
     .head_valid  (u_queue.head_valid),
