@@ -89,7 +89,7 @@ module lsc_ingest_events
 
   // Rounds that find the queue full are counted and queued later as lost
   // frames with every word erased. They are lost anyway, because a full queue
-  // means the frame three rounds back still holds its bank.
+  // still holds the frame of the round two before them.
   assign overflow_push = push_valid && (full || overflow_count != '0);
   assign overflow_drain = !push_valid && !full && overflow_count != '0;
 
