@@ -1,0 +1,36 @@
+// Pauli frame checks
+
+module lsc_frame_checker
+  import lsc_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic   [NumPatches-1:0] fx,
+    input logic   [NumPatches-1:0] fz,
+    input xform_t                  xform[NumPatches]
+);
+
+  // Determinant over GF(2)
+  function automatic logic xform_det(xform_t m);
+    return (m[0] & m[3]) ^ (m[1] & m[2]);
+  endfunction
+
+  for (genvar p = 0; p < NumPatches; p++) begin : g_patch
+    // Keep every transform invertible
+    assert property (@(posedge clk) disable iff (!rst_n) xform_det(xform[p]))
+    else $error("frame: transform of patch %0d is singular (%b)", p, xform[p]);
+
+    // Leave reset with a clear frame and the identity
+    assert property (@(posedge clk) !rst_n |=> !fx[p] && !fz[p] && xform[p] == XformIdentity)
+    else $error("frame: patch %0d not cleared by reset", p);
+  end
+
+endmodule
+
+bind lsc_frame lsc_frame_checker u_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .fx   (fx_q),
+    .fz   (fz_q),
+    .xform(xform_q)
+);
