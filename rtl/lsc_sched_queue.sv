@@ -43,6 +43,7 @@ module lsc_sched_queue
   qidx_t                     refill_entry;
   patch_t                    refill_next;
   logic                      read_en;
+  logic    [ NumPatches-1:0] direct;
   patch_t                    read_patch;
   queued_t                   read_data;
 
@@ -201,6 +202,13 @@ module lsc_sched_queue
     end
   end
 
+  // A push into an empty queue loads its head register at once
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      direct[p] = push_en && push_patches[p] && fifo_count[p] == '0;
+    end
+  end
+
   // Refill read and head registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,6 +230,9 @@ module lsc_sched_queue
       for (int p = 0; p < NumPatches; p++) begin
         if (pop_valid[p]) begin
           head_valid[p] <= 1'b0;
+        end else if (direct[p]) begin
+          head_valid[p] <= 1'b1;
+          head_entry[p] <= alloc_idx;
         end else if (refill_valid && refill_patch == patch_t'(p)) begin
           head_valid[p] <= 1'b1;
           head_entry[p] <= refill_entry;
@@ -233,7 +244,9 @@ module lsc_sched_queue
   // Head payloads are data and are qualified by head_valid
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPatches; p++) begin
-      if (refill_valid && refill_patch == patch_t'(p)) begin
+      if (direct[p]) begin
+        head_payload[p] <= push_entry;
+      end else if (refill_valid && refill_patch == patch_t'(p)) begin
         head_payload[p] <= read_data;
       end
     end
