@@ -3,33 +3,35 @@
 module lsc_sched_checker
   import lsc_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    running,
-    input logic                    boundary,
-    input phase_t                  phase,
-    input logic                    mask_tvalid,
-    input logic                    mask_tready,
-    input logic   [          63:0] mask_tdata,
-    input logic                    mask_tlast,
-    input logic                    plan_valid,
-    input logic                    expect_valid,
-    input logic   [      EntryW:0] free_count,
-    input logic                    alloc_valid [    NumCtx],
-    input entry_t                  alloc_entry [    NumCtx],
-    input logic   [    NumCtx-1:0] ctx_busy,
-    input logic   [    NumCtx-1:0] ctx_grant,
-    input logic   [NumPatches-1:0] grant,
-    input logic   [NumPatches-1:0] needs_ctx,
-    input ctx_t                    request_ctx [NumPatches],
-    input logic   [      QueueW:0] queue_level,
-    input logic   [QueueDepth-1:0] live,
-    input logic   [      QueueW:0] fifo_count  [NumPatches],
-    input logic   [NumPatches-1:0] pop,
-    input logic   [NumPatches-1:0] head_valid,
-    input logic                    frame_start,
-    input logic                    asked_valid,
-    input logic                    buffer_full
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       running,
+    input logic                       boundary,
+    input phase_t                     phase,
+    input logic                       mask_tvalid,
+    input logic                       mask_tready,
+    input logic      [          63:0] mask_tdata,
+    input logic                       mask_tlast,
+    input logic                       plan_valid,
+    input logic                       expect_valid,
+    input logic      [      EntryW:0] free_count,
+    input logic                       alloc_valid    [    NumCtx],
+    input entry_t                     alloc_entry    [    NumCtx],
+    input logic      [    NumCtx-1:0] ctx_busy,
+    input logic      [    NumCtx-1:0] ctx_grant,
+    input logic      [NumPatches-1:0] grant,
+    input logic      [NumPatches-1:0] needs_ctx,
+    input logic      [NumPatches-1:0] entry_candidate,
+    input ctx_plan_t                  plan_ctx       [    NumCtx],
+    input ctx_t                       request_ctx    [NumPatches],
+    input logic      [      QueueW:0] queue_level,
+    input logic      [QueueDepth-1:0] live,
+    input logic      [      QueueW:0] fifo_count     [NumPatches],
+    input logic      [NumPatches-1:0] pop,
+    input logic      [NumPatches-1:0] head_valid,
+    input logic                       frame_start,
+    input logic                       asked_valid,
+    input logic                       buffer_full
 );
 
   localparam int unsigned BeatCountW = $clog2(MaskFrameBeats + 1);
@@ -135,6 +137,22 @@ module lsc_sched_checker
     end
   end
 
+  // No more entry requests than allocation ports
+  a_entry_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(entry_candidate) <= NumCtx);
+
+  // Plan fields only on an active context
+  for (genvar c = 0; c < NumCtx; c++) begin : g_plan
+    a_plan_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        plan_valid && (plan_ctx[c].entry_valid || plan_ctx[c].parity_round || plan_ctx[c].last_round)
+        |-> plan_ctx[c].active);
+
+    a_plan_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        plan_valid && plan_ctx[c].parity_round |-> plan_ctx[c].entry_valid);
+  end
+
   // Queue occupancy
   a_queue_level :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -164,31 +182,33 @@ module lsc_sched_checker
 endmodule
 
 bind lsc_sched lsc_sched_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .running     (running),
-    .boundary    (boundary),
-    .phase       (phase),
-    .mask_tvalid (mask_tvalid),
-    .mask_tready (mask_tready),
-    .mask_tdata  (mask_tdata),
-    .mask_tlast  (mask_tlast),
-    .plan_valid  (plan.valid),
-    .expect_valid(expect_words.valid),
-    .free_count  (alloc.free_count),
-    .alloc_valid (alloc.valid),
-    .alloc_entry (alloc.entry),
-    .ctx_busy    (mask_map.ctx_busy),
-    .ctx_grant   (u_grant.ctx_grant),
-    .grant       (u_grant.grant),
-    .needs_ctx   (u_grant.needs_ctx),
-    .request_ctx (u_grant.ctx),
-    .queue_level (ctrl.queue_level),
-    .live        (u_queue.occupied),
-    .fifo_count  (u_queue.fifo_count),
-    .pop         (pop),
-    .head_valid  (u_queue.head_valid),
-    .frame_start (u_mask.frame_start),
-    .asked_valid (u_mask.asked_valid),
-    .buffer_full (u_mask.buf_valid[2])
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .running        (running),
+    .boundary       (boundary),
+    .phase          (phase),
+    .mask_tvalid    (mask_tvalid),
+    .mask_tready    (mask_tready),
+    .mask_tdata     (mask_tdata),
+    .mask_tlast     (mask_tlast),
+    .plan_valid     (plan.valid),
+    .expect_valid   (expect_words.valid),
+    .free_count     (alloc.free_count),
+    .alloc_valid    (alloc.valid),
+    .alloc_entry    (alloc.entry),
+    .ctx_busy       (mask_map.ctx_busy),
+    .ctx_grant      (u_grant.ctx_grant),
+    .grant          (u_grant.grant),
+    .needs_ctx      (u_grant.needs_ctx),
+    .entry_candidate(u_grant.entry_candidate),
+    .plan_ctx       (plan.ctx),
+    .request_ctx    (u_grant.ctx),
+    .queue_level    (ctrl.queue_level),
+    .live           (u_queue.occupied),
+    .fifo_count     (u_queue.fifo_count),
+    .pop            (pop),
+    .head_valid     (u_queue.head_valid),
+    .frame_start    (u_mask.frame_start),
+    .asked_valid    (u_mask.asked_valid),
+    .buffer_full    (u_mask.buf_valid[2])
 );
