@@ -144,10 +144,12 @@ module lsc_sched_grant
     end
   end
 
-  // Contexts with nothing open and nothing running into the next round
+  // Contexts with nothing open and nothing running into the next round. A
+  // release in this cycle counts, because with a deadline of 60 the last parity
+  // closes at the end of phase 63 and its release lands on phase 0.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_free[c] = !ctx_busy[c] && mode[c] != CtxMerge && mode[c] != CtxMerged;
+      ctx_free[c] = !(ctx_busy[c] && !ctx_done[c]) && mode[c] != CtxMerge && mode[c] != CtxMerged;
     end
   end
 

@@ -18,6 +18,7 @@ module lsc_sched_checker
     input logic                       alloc_valid    [    NumCtx],
     input entry_t                     alloc_entry    [    NumCtx],
     input logic      [    NumCtx-1:0] ctx_busy,
+    input logic      [    NumCtx-1:0] ctx_done,
     input logic      [    NumCtx-1:0] ctx_grant,
     input logic      [NumPatches-1:0] grant,
     input logic      [NumPatches-1:0] needs_ctx,
@@ -105,7 +106,8 @@ module lsc_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n) $countones(claims) <= 1);
 
     a_busy_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) ctx_grant[c] |-> !ctx_busy[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_grant[c] |-> !ctx_busy[c] || ctx_done[c]);
 
     a_grant_boundary :
     assert property (@(posedge clk) disable iff (!rst_n) ctx_grant[c] |-> boundary);
@@ -197,6 +199,7 @@ bind lsc_sched lsc_sched_checker u_checker (
     .alloc_valid    (alloc.valid),
     .alloc_entry    (alloc.entry),
     .ctx_busy       (mask_map.ctx_busy),
+    .ctx_done       (parity_res.ctx_done),
     .ctx_grant      (u_grant.ctx_grant),
     .grant          (u_grant.grant),
     .needs_ctx      (u_grant.needs_ctx),
