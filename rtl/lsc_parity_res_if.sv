@@ -7,6 +7,7 @@ interface lsc_parity_res_if;
   entry_t par_entry[NumCtx];
   logic   par_value[NumCtx];
   logic   par_erased[NumCtx];
+  round_t par_round[NumCtx];
   logic   era_valid[NumCtx];
   entry_t era_entry[NumCtx];
   logic   end_valid[NumCtx];
@@ -18,6 +19,7 @@ interface lsc_parity_res_if;
       output par_entry,
       output par_value,
       output par_erased,
+      output par_round,
       output era_valid,
       output era_entry,
       output end_valid,
@@ -30,6 +32,7 @@ interface lsc_parity_res_if;
       input par_entry,
       input par_value,
       input par_erased,
+      input par_round,
       input era_valid,
       input era_entry,
       input end_valid,

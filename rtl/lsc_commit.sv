@@ -1,0 +1,340 @@
+// Commit entries and outcome broadcast
+
+module lsc_commit
+  import lsc_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  session_t                       session,
+           lsc_cadence_if.dst              cadence,
+           lsc_alloc_if.commit             alloc,
+           lsc_parity_res_if.commit        parity_res,
+           lsc_otab_if.commit              otab_push,
+           lsc_otab_if.commit              otab_cond,
+           lsc_otab_if.commit              otab_regs,
+           lsc_frame_if.reader             frame,
+           lsc_commit_if.src               commit_bus,
+           lsc_event_if.commit             events,
+    input  logic                           cor_tvalid,
+    output logic                           cor_tready,
+    input  logic                    [31:0] cor_tdata
+);
+
+  localparam int unsigned AllocPorts = NumCtx;
+  localparam int unsigned OtabPorts = 4;
+
+  typedef logic [CommitEntries-1:0] entry_vec_t;
+
+  // Entry state
+  entry_vec_t ent_valid;
+  entry_vec_t ent_has_par;
+  entry_vec_t ent_has_end;
+  entry_vec_t ent_has_final;
+
+  // Entry data
+  op_id_t     ent_op_id      [CommitEntries];
+  patch_t     ent_target     [CommitEntries];
+  pauli_t     ent_pauli      [CommitEntries];
+  xform_t     ent_xform      [CommitEntries];
+  logic       ent_par_value  [CommitEntries];
+  round_t     ent_par_round  [CommitEntries];
+  logic       ent_unreliable [CommitEntries];
+  logic       ent_time       [CommitEntries];
+  pauli_t     ent_flip       [CommitEntries];
+
+  // Record stage
+  logic       rec_valid;
+  logic       rec_session_ok;
+  entry_vec_t rec_match;
+  logic       rec_final;
+  logic       rec_time;
+  pauli_t     rec_flip;
+
+  // Decode allocations per entry
+  entry_vec_t alloc_hit;
+  op_id_t     alloc_op_id    [CommitEntries];
+  patch_t     alloc_target   [CommitEntries];
+  pauli_t     alloc_pauli    [CommitEntries];
+  xform_t     alloc_xform    [CommitEntries];
+
+  always_comb begin
+    alloc_hit = '0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      alloc_op_id[e]  = '0;
+      alloc_target[e] = '0;
+      alloc_pauli[e]  = PauliI;
+      alloc_xform[e]  = XformIdentity;
+      for (int k = 0; k < AllocPorts; k++) begin
+        if (alloc.valid[k] && (alloc.entry[k] == entry_t'(e))) begin
+          alloc_hit[e]    = 1'b1;
+          alloc_op_id[e]  = alloc.op_id[k];
+          alloc_target[e] = alloc.target[k];
+          alloc_pauli[e]  = alloc.pauli[k];
+          alloc_xform[e]  = frame.xform[alloc.target[k]];
+        end
+      end
+    end
+  end
+
+  // Accept records at full rate once out of reset
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign cor_tready = ready_q && rst_n;
+
+  // Match the record ID, including entries allocated in this cycle
+  logic       cor_accept;
+  op_id_t     cor_id;
+  entry_vec_t cor_match;
+
+  assign cor_accept = cor_tvalid && cor_tready;
+  assign cor_id     = cor_tdata[RecIdLsb+:OpIdW];
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      cor_match[e] = (ent_valid[e] && (ent_op_id[e] == cor_id))
+          || (alloc_hit[e] && (alloc_op_id[e] == cor_id));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid <= 1'b0;
+    end else begin
+      rec_valid <= cor_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rec_session_ok <= cor_tdata[RecSessionLsb+:SessionW] == session;
+    rec_match      <= cor_match;
+    rec_final      <= cor_tdata[RecFinalBit];
+    rec_time       <= cor_tdata[RecTimeBit];
+    rec_flip       <= {cor_tdata[RecFrameXBit], cor_tdata[RecFrameZBit]};
+  end
+
+  // Take the record or drop it
+  entry_vec_t rec_hit;
+  logic       rec_take;
+  entry_vec_t take_vec;
+
+  assign rec_hit  = rec_match & ent_valid;
+  assign rec_take = rec_valid && rec_session_ok && (|rec_hit) && !(|(rec_hit & ent_has_final));
+  assign take_vec = rec_take ? rec_hit : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events.decoder_error <= 1'b0;
+    end else begin
+      events.decoder_error <= rec_valid && !rec_take;
+    end
+  end
+
+  // Fold the record into its entry
+  entry_vec_t final_now;
+  logic       time_now  [CommitEntries];
+  pauli_t     flip_now  [CommitEntries];
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      final_now[e] = ent_has_final[e] || (take_vec[e] && rec_final);
+      time_now[e]  = ent_time[e] ^ (take_vec[e] && rec_time);
+      flip_now[e]  = ent_flip[e] ^ (take_vec[e] ? rec_flip : PauliI);
+    end
+  end
+
+  // Pick one ready entry, the one the record completes first
+  entry_vec_t ready;
+  entry_vec_t rec_ready;
+  entry_vec_t commit_vec;
+
+  assign ready      = ent_valid & ent_has_par & ent_has_end & final_now;
+  assign rec_ready  = ready & take_vec;
+  assign commit_vec = (|rec_ready) ? rec_ready : (ready & (~ready + entry_vec_t'(1)));
+
+  // Select the committed entry
+  commit_t    commit_next;
+  frame_upd_t upd_next;
+  logic       outcome_next;
+
+  always_comb begin
+    commit_next  = '0;
+    upd_next     = '0;
+    outcome_next = 1'b0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      if (commit_vec[e]) begin
+        outcome_next           = ent_par_value[e] ^ time_now[e];
+        commit_next.op_id      = ent_op_id[e];
+        commit_next.outcome    = outcome_next;
+        commit_next.unreliable = ent_unreliable[e];
+        commit_next.round      = ent_par_round[e];
+        upd_next.patch         = ent_target[e];
+        upd_next.pauli         = (outcome_next ? ent_pauli[e] : PauliI) ^ flip_now[e];
+        upd_next.xform         = ent_xform[e];
+      end
+    end
+  end
+
+  // Register the broadcast
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_bus.valid     <= 1'b0;
+      commit_bus.data      <= '0;
+      commit_bus.upd_valid <= 1'b0;
+      commit_bus.upd       <= '0;
+    end else begin
+      commit_bus.valid     <= |commit_vec;
+      commit_bus.data      <= commit_next;
+      commit_bus.upd_valid <= (|commit_vec) && (upd_next.pauli != PauliI);
+      commit_bus.upd       <= upd_next;
+    end
+  end
+
+  // Collect parity reports per entry
+  entry_vec_t par_hit;
+  entry_vec_t end_hit;
+  entry_vec_t era_hit;
+  logic       par_value [CommitEntries];
+  logic       par_erased[CommitEntries];
+  round_t     par_round [CommitEntries];
+
+  always_comb begin
+    par_hit = '0;
+    end_hit = '0;
+    era_hit = '0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      par_value[e]  = 1'b0;
+      par_erased[e] = 1'b0;
+      par_round[e]  = '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (parity_res.par_valid[c] && (parity_res.par_entry[c] == entry_t'(e))) begin
+          par_hit[e]    = 1'b1;
+          par_value[e]  = parity_res.par_value[c];
+          par_erased[e] = parity_res.par_erased[c];
+          par_round[e]  = parity_res.par_round[c];
+        end
+        if (parity_res.end_valid[c] && (parity_res.end_entry[c] == entry_t'(e))) begin
+          end_hit[e] = 1'b1;
+        end
+        if (parity_res.era_valid[c] && (parity_res.era_entry[c] == entry_t'(e))) begin
+          era_hit[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update entry state
+  entry_vec_t valid_next;
+
+  assign valid_next = alloc_hit | (ent_valid & ~commit_vec);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ent_valid     <= '0;
+      ent_has_par   <= '0;
+      ent_has_end   <= '0;
+      ent_has_final <= '0;
+    end else begin
+      ent_valid     <= valid_next;
+      ent_has_par   <= ~alloc_hit & (ent_has_par | par_hit);
+      ent_has_end   <= ~alloc_hit & (ent_has_end | end_hit);
+      ent_has_final <= ~alloc_hit & final_now;
+    end
+  end
+
+  // Update entry data
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      if (alloc_hit[e]) begin
+        ent_op_id[e]      <= alloc_op_id[e];
+        ent_target[e]     <= alloc_target[e];
+        ent_pauli[e]      <= alloc_pauli[e];
+        ent_xform[e]      <= alloc_xform[e];
+        ent_unreliable[e] <= 1'b0;
+        ent_time[e]       <= 1'b0;
+        ent_flip[e]       <= PauliI;
+      end else begin
+        ent_time[e]       <= time_now[e];
+        ent_flip[e]       <= flip_now[e];
+        ent_unreliable[e] <= ent_unreliable[e] || era_hit[e] || (par_hit[e] && par_erased[e]);
+        if (par_hit[e]) begin
+          ent_par_value[e] <= par_value[e];
+          ent_par_round[e] <= par_round[e];
+        end
+      end
+    end
+  end
+
+  // Count free entries and list the first four
+  logic   [EntryW:0] free_count_next;
+  entry_t            free_idx_next   [AllocPorts];
+
+  always_comb begin
+    entry_vec_t remaining;
+    free_count_next = '0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      free_count_next += (EntryW + 1)'(!valid_next[e]);
+    end
+    remaining = ~valid_next;
+    for (int k = 0; k < AllocPorts; k++) begin
+      free_idx_next[k] = '0;
+      for (int e = CommitEntries - 1; e >= 0; e--) begin
+        if (remaining[e]) begin
+          free_idx_next[k] = entry_t'(e);
+        end
+      end
+      remaining[free_idx_next[k]] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc.free_count <= (EntryW + 1)'(CommitEntries);
+      for (int k = 0; k < AllocPorts; k++) begin
+        alloc.free_idx[k] <= entry_t'(k);
+      end
+    end else begin
+      alloc.free_count <= free_count_next;
+      for (int k = 0; k < AllocPorts; k++) begin
+        alloc.free_idx[k] <= free_idx_next[k];
+      end
+    end
+  end
+
+  // Outcome table
+  op_id_t    otab_id [OtabPorts];
+  otab_row_t otab_row[OtabPorts];
+
+  assign otab_id[0] = otab_push.id[0];
+  assign otab_id[1] = otab_cond.id[0];
+  assign otab_id[2] = otab_cond.id[1];
+  assign otab_id[3] = otab_regs.id[0];
+
+  lsc_commit_otab #(
+      .ReadPorts(OtabPorts)
+  ) u_otab (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .set_valid        (otab_push.set_valid),
+      .set_id           (otab_push.set_id),
+      .commit_valid     (commit_bus.valid),
+      .commit_id        (commit_bus.data.op_id),
+      .commit_outcome   (commit_bus.data.outcome),
+      .commit_unreliable(commit_bus.data.unreliable),
+      .rd_id            (otab_id),
+      .rd_row           (otab_row)
+  );
+
+  assign otab_push.row[0] = otab_row[0];
+  assign otab_cond.row[0] = otab_row[1];
+  assign otab_cond.row[1] = otab_row[2];
+  assign otab_regs.row[0] = otab_row[3];
+
+endmodule

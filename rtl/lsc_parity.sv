@@ -1,0 +1,237 @@
+// Seam parity contexts
+
+module lsc_parity
+  import lsc_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+          lsc_cadence_if.dst       cadence,
+          lsc_plan_if.dst          plan,
+          lsc_beat_if.dst          beats,
+          lsc_lane_map_if.parity   lane_map,
+          lsc_parity_res_if.parity parity_res
+);
+
+  localparam int unsigned PlanSlots = 2;
+
+  // Plan fields kept per context
+  typedef struct packed {
+    logic   active;
+    logic   entry_valid;
+    entry_t entry;
+    logic   parity_round;
+    logic   last_round;
+  } ctx_track_t;
+
+  // Plan store, one slot per round parity
+  logic       slot_valid [PlanSlots];
+  round_t     slot_round [PlanSlots];
+  ctx_track_t slot_ctx   [PlanSlots] [  NumCtx];
+
+  // Readout window
+  logic       win_valid;
+  round_t     win_round;
+  ctx_track_t win_ctx    [   NumCtx];
+  logic       next_active[   NumCtx];
+  logic       closed     [   NumCtx];
+
+  // Lane pipeline
+  logic       map_valid  [ NumLanes];
+  word_idx_t  map_word   [ NumLanes];
+  word_t      map_bits   [ NumLanes];
+  map_entry_t map_entry  [ NumLanes] [WordBits];
+
+  // Accumulators
+  logic       acc        [   NumCtx];
+  word_vec_t  arrived;
+
+  // Store each plan by round
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < PlanSlots; s++) begin
+        slot_valid[s] <= 1'b0;
+      end
+    end else if (plan.valid) begin
+      slot_valid[plan.round[0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan.valid) begin
+      slot_round[plan.round[0]] <= plan.round;
+      for (int c = 0; c < NumCtx; c++) begin
+        slot_ctx[plan.round[0]][c] <= '{
+            active: plan.ctx[c].active,
+            entry_valid: plan.ctx[c].entry_valid,
+            entry: plan.ctx[c].entry,
+            parity_round: plan.ctx[c].parity_round,
+            last_round: plan.ctx[c].last_round
+        };
+      end
+    end
+  end
+
+  // Look up the plans of the opening window and the round after it
+  round_t open_next;
+  logic   open_slot;
+  logic   next_slot;
+  logic   open_hit;
+  logic   next_hit;
+
+  assign open_next = cadence.open_round + round_t'(1);
+  assign open_slot = cadence.open_round[0];
+  assign next_slot = open_next[0];
+  assign open_hit  = slot_valid[open_slot] && (slot_round[open_slot] == cadence.open_round);
+  assign next_hit  = slot_valid[next_slot] && (slot_round[next_slot] == open_next);
+
+  // Drain closes the window
+  logic drain;
+  assign drain = beats.erase_valid && win_valid;
+
+  // Open the window at the boundary
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_valid <= 1'b0;
+      win_round <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        win_ctx[c]     <= '0;
+        next_active[c] <= 1'b0;
+      end
+    end else if (cadence.boundary) begin
+      win_valid <= cadence.open_valid;
+      win_round <= cadence.open_round;
+      for (int c = 0; c < NumCtx; c++) begin
+        win_ctx[c]     <= open_hit ? slot_ctx[open_slot][c] : '0;
+        next_active[c] <= next_hit && slot_ctx[next_slot][c].active;
+      end
+    end else if (drain) begin
+      win_valid <= 1'b0;
+    end
+  end
+
+  // Select the map word of each lane
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_word
+    assign lane_map.word[l] = beats.word[l];
+  end
+
+  // Register the beats with their map entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        map_valid[l] <= 1'b0;
+      end
+    end else begin
+      for (int l = 0; l < NumLanes; l++) begin
+        map_valid[l] <= beats.valid[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NumLanes; l++) begin
+      map_word[l]  <= beats.word[l];
+      map_bits[l]  <= beats.bits[l];
+      map_entry[l] <= lane_map.entry[l];
+    end
+  end
+
+  // Reduce each context across the lanes
+  logic      beat_par   [NumCtx];
+  word_vec_t beat_words;
+
+  always_comb begin
+    beat_words = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      beat_par[c] = 1'b0;
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      if (map_valid[l]) begin
+        beat_words[map_word[l]] = 1'b1;
+        for (int i = 0; i < WordBits; i++) begin
+          for (int c = 0; c < NumCtx; c++) begin
+            beat_par[c] ^= map_bits[l][i] && map_entry[l][i].valid
+                && (map_entry[l][i].ctx == ctx_t'(c));
+          end
+        end
+      end
+    end
+  end
+
+  // Accumulate, cleared when a window opens
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        acc[c] <= 1'b0;
+      end
+    end else if (cadence.boundary) begin
+      arrived <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        acc[c] <= 1'b0;
+      end
+    end else begin
+      arrived <= arrived | beat_words;
+      for (int c = 0; c < NumCtx; c++) begin
+        acc[c] <= acc[c] ^ beat_par[c];
+      end
+    end
+  end
+
+  // Check completion
+  logic missing[NumCtx];
+  logic erased [NumCtx];
+  logic close  [NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      missing[c] = |(lane_map.ctx_words[c] & ~arrived);
+      erased[c]  = |(lane_map.ctx_words[c] & (beats.erase_words | ~arrived));
+      close[c]   = win_valid && win_ctx[c].active && !closed[c] && (!missing[c] || drain);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        closed[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        closed[c] <= !cadence.boundary && (closed[c] || close[c]);
+      end
+    end
+  end
+
+  // Report by commit entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_res.ctx_done <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        parity_res.par_valid[c] <= 1'b0;
+        parity_res.era_valid[c] <= 1'b0;
+        parity_res.end_valid[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        parity_res.par_valid[c] <= close[c] && win_ctx[c].entry_valid && win_ctx[c].parity_round;
+        parity_res.era_valid[c] <= drain && win_ctx[c].active && win_ctx[c].entry_valid
+            && erased[c];
+        parity_res.end_valid[c] <= drain && win_ctx[c].active && win_ctx[c].entry_valid
+            && win_ctx[c].last_round;
+        parity_res.ctx_done[c] <= drain && win_ctx[c].active && !next_active[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      parity_res.par_entry[c]  <= win_ctx[c].entry;
+      parity_res.par_value[c]  <= acc[c];
+      parity_res.par_erased[c] <= drain && erased[c];
+      parity_res.par_round[c]  <= win_round;
+      parity_res.era_entry[c]  <= win_ctx[c].entry;
+      parity_res.end_entry[c]  <= win_ctx[c].entry;
+    end
+  end
+
+endmodule
