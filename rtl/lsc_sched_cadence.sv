@@ -139,10 +139,13 @@ module lsc_sched_cadence
       boundary <= running_next && phase_next == '0;
       cadence.deadline <= running_next && phase_next == deadline_next;
       cadence.drain <= running_next && phase_next == deadline_next + phase_t'(DrainCycles);
-      cadence.open_round <= round_next - 1'b1;
+      // Leave the open round alone at the start, where open_valid is low
+      if (round_end) begin
+        cadence.open_round <= round;
+      end
       cadence.open_valid <= running_next && !first_next;
-      cadence.open_bank <= bank_before(bank_next);
-      cadence.prev_bank <= bank_before(bank_before(bank_next));
+      cadence.open_bank  <= bank_before(bank_next);
+      cadence.prev_bank  <= bank_before(bank_before(bank_next));
     end
   end
 

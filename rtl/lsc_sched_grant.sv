@@ -49,13 +49,21 @@ module lsc_sched_grant
   patch_t                        patch_b         [NumPatches];
   ctx_t                          ctx             [NumPatches];
   dist_t                         length          [NumPatches];
+  logic         [NumPatches-1:0] two;
   logic         [NumPatches-1:0] free;
   logic         [NumPatches-1:0] merge_end;
-  logic         [NumPatches-1:0] settled;
-  logic         [NumPatches-1:0] older           [NumPatches];
-  logic         [NumPatches-1:0] request;
   logic         [NumPatches-1:0] needs_ctx;
   logic         [NumPatches-1:0] needs_entry;
+  logic         [NumPatches-1:0] ready;
+  logic         [NumPatches-1:0] joined;
+
+  // The same, registered a cycle ahead of the boundary
+  logic         [NumPatches-1:0] ready_q;
+  logic         [NumPatches-1:0] joined_q;
+  logic         [NumPatches-1:0] older           [NumPatches];
+  logic         [NumPatches-1:0] claim_before    [NumPatches];
+
+  logic         [NumPatches-1:0] request;
   logic         [NumPatches-1:0] ctx_ok;
   logic         [NumPatches-1:0] entry_candidate;
   logic         [NumPatches-1:0] grant;
@@ -80,67 +88,85 @@ module lsc_sched_grant
     return value == PatchIdle || value == PatchHeld;
   endfunction
 
-  // Patches whose current operation ends with this round
+  // Patches whose current operation ends with this round, holds aside
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
-      free[p] = !held[p] && (state[p] == PatchIdle || state[p] == PatchHeld ||
-                             state[p] == PatchSplit || state[p] == PatchMeasure ||
-                             ((state[p] == PatchRotate || state[p] == PatchWait) && last_round[p]));
+      free[p] = state[p] == PatchIdle || state[p] == PatchHeld || state[p] == PatchSplit ||
+          state[p] == PatchMeasure ||
+          ((state[p] == PatchRotate || state[p] == PatchWait) && last_round[p]);
       merge_end[p] = (state[p] == PatchMerge && last_round[p]) || state[p] == PatchMerged;
     end
   end
 
-  // Push order among heads that have been in place for a cycle
+  // Decode the heads
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      instr[p] = head[p].instr;
+      opcode[p] = instr[p].opcode;
+      patch_b[p] = instr[p].patch_b;
+      ctx[p] = instr[p].ctx;
+      two[p] = two_patch(opcode[p]);
+      needs_ctx[p] = opcode[p] inside {OpMergeZz, OpMergeXx, OpMeasure};
+      needs_entry[p] = needs_ctx[p] || opcode[p] == OpSplit;
+      length[p] = patch_cfg[p].distance;
+      if (two[p] && patch_cfg[patch_b[p]].distance > length[p]) begin
+        length[p] = patch_cfg[patch_b[p]].distance;
+      end
+    end
+  end
+
+  // Request conditions that hold from one cycle to the next between boundaries
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      logic owner;
+      owner = head[p].valid && instr[p].patch_a == patch_t'(p);
+      joined[p] = head[p].valid && head[instr[p].patch_a].valid &&
+          head[instr[p].patch_a].entry == head[p].entry;
+      case (opcode[p])
+        OpMergeZz, OpMergeXx: ready[p] = free[p] && free[patch_b[p]];
+        OpSplit: begin
+          ready[p] = merge_end[p] && merge_end[patch_b[p]] && merge_ctx[p] == ctx[p] &&
+              merge_ctx[patch_b[p]] == ctx[p];
+        end
+        OpMeasure, OpRotate, OpIdle: ready[p] = free[p];
+        default: ready[p] = 1'b0;
+      endcase
+      ready[p] = ready[p] && owner &&
+          (!two[p] || (head[patch_b[p]].valid && head[patch_b[p]].entry == head[p].entry));
+    end
+  end
+
+  // Register them with the push order of the heads. A head must stay in place
+  // for a cycle before it requests, so these are never stale at the boundary.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      settled <= '0;
+      ready_q  <= '0;
+      joined_q <= '0;
       for (int i = 0; i < NumPatches; i++) begin
         older[i] <= '0;
+        claim_before[i] <= '0;
       end
     end else begin
+      ready_q  <= ready;
+      joined_q <= joined;
       for (int i = 0; i < NumPatches; i++) begin
-        settled[i] <= head[i].valid;
         for (int j = 0; j < NumPatches; j++) begin
           older[i][j] <= head_rank[i] < head_rank[j];
+          claim_before[i][j] <= i != j && needs_ctx[i] && needs_ctx[j] && ctx[i] == ctx[j] &&
+              head_rank[i] < head_rank[j];
         end
       end
     end
   end
 
-  // Requests from heads that head all their patches
+  // Requests at the boundary, with holds and enables as they are now
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
-      logic owner;
-      logic joined;
-      logic enabled;
-      logic ready;
-      logic two;
-      instr[p] = head[p].instr;
-      opcode[p] = instr[p].opcode;
-      patch_b[p] = instr[p].patch_b;
-      ctx[p] = instr[p].ctx;
-      two = two_patch(opcode[p]);
-      length[p] = patch_cfg[p].distance;
-      if (two && patch_cfg[patch_b[p]].distance > length[p]) begin
-        length[p] = patch_cfg[patch_b[p]].distance;
-      end
-
-      owner = head[p].valid && settled[p] && instr[p].patch_a == patch_t'(p);
-      joined = !two || (head[patch_b[p]].valid && settled[patch_b[p]] &&
-                        head[patch_b[p]].entry == head[p].entry);
-      enabled = patch_cfg[p].enable && (!two || patch_cfg[patch_b[p]].enable);
-      needs_ctx[p] = opcode[p] inside {OpMergeZz, OpMergeXx, OpMeasure};
-      needs_entry[p] = needs_ctx[p] || opcode[p] == OpSplit;
-      case (opcode[p])
-        OpMergeZz, OpMergeXx: ready = free[p] && free[patch_b[p]];
-        OpSplit: begin
-          ready = merge_end[p] && merge_end[patch_b[p]] && merge_ctx[p] == ctx[p] &&
-              merge_ctx[patch_b[p]] == ctx[p];
-        end
-        OpMeasure, OpRotate, OpIdle: ready = free[p];
-        default: ready = 1'b0;
-      endcase
-      request[p] = boundary && owner && joined && enabled && ready;
+      logic patch_ok;
+      logic partner_ok;
+      patch_ok   = head[p].valid && !held[p] && patch_cfg[p].enable;
+      partner_ok = head[patch_b[p]].valid && !held[patch_b[p]] && patch_cfg[patch_b[p]].enable;
+      request[p] = boundary && ready_q[p] && patch_ok && (!two[p] || partner_ok);
     end
   end
 
@@ -159,9 +185,7 @@ module lsc_sched_grant
       logic older_claim;
       older_claim = 1'b0;
       for (int j = 0; j < NumPatches; j++) begin
-        if (j != i && request[j] && needs_ctx[j] && ctx[j] == ctx[i] && older[j][i]) begin
-          older_claim = 1'b1;
-        end
+        older_claim |= request[j] && claim_before[j][i];
       end
       ctx_ok[i] = !needs_ctx[i] || (ctx_free[ctx[i]] && !older_claim);
       entry_candidate[i] = request[i] && needs_entry[i] && ctx_ok[i];
@@ -181,8 +205,7 @@ module lsc_sched_grant
   // Patches started by a grant of the instruction at their head
   always_comb begin
     for (int x = 0; x < NumPatches; x++) begin
-      start[x] = head[x].valid && grant[instr[x].patch_a] &&
-          head[instr[x].patch_a].entry == head[x].entry;
+      start[x]   = joined_q[x] && head[x].valid && grant[instr[x].patch_a];
       h_start[x] = start[x] && opcode[x] == OpRotate;
     end
   end
