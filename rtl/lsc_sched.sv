@@ -1,4 +1,4 @@
-// Scheduler: cadence, instruction queue, round decisions and mask stream
+// Round scheduler
 
 module lsc_sched
   import lsc_pkg::*;
@@ -72,13 +72,13 @@ module lsc_sched
       .sync_error    (events.sync_error)
   );
 
-  // Status to the register file
+  // Report status to the registers
   assign ctrl.running = running;
   assign ctrl.round = round;
   assign ctrl.phase = phase;
   assign ctrl.cond_level = cond.level;
 
-  // Push checks, with the outcome table and the conditional unit answering
+  // Check pushes with the outcome table and conditionals
   assign otab.id[0] = ctrl.push_instr[InstrOpIdLsb+:OpIdW];
   assign cond.push_valid = ctrl.push_valid && ctrl.push_instr[InstrOpLsb+:4] == 4'(OpCond);
   assign cond.push_instr = ctrl.push_instr;

@@ -1,4 +1,4 @@
-// Scheduler round cadence and shadowed configuration
+// Scheduler cadence
 
 module lsc_sched_cadence
   import lsc_pkg::*;
@@ -41,7 +41,7 @@ module lsc_sched_cadence
   phase_t deadline_next;
   logic   load_patch;
 
-  // Start by a run write or by the sync pulse after arming
+  // Start on a run write or sync pulse
   always_comb begin
     start = !running && ((run_set && !sync_en) || (armed && round_sync));
     armed_next = !running && !start && (armed || (run_set && sync_en));
@@ -49,7 +49,7 @@ module lsc_sched_cadence
     running_next = running || start;
   end
 
-  // Next counters
+  // Step the counters
   always_comb begin
     phase_next = phase;
     round_next = round;
@@ -87,7 +87,7 @@ module lsc_sched_cadence
     return (value == '0) ? bank_t'(NumBanks - 1) : value - 1'b1;
   endfunction
 
-  // Cadence state
+  // Update the cadence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       running <= 1'b0;
@@ -114,7 +114,7 @@ module lsc_sched_cadence
     end
   end
 
-  // Active patch table
+  // Load the active patch table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPatches; p++) begin
@@ -125,7 +125,7 @@ module lsc_sched_cadence
     end
   end
 
-  // Registered strobes and window of the cadence interface
+  // Register the strobes and window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       boundary <= 1'b0;

@@ -1,4 +1,4 @@
-// Phase-0 decisions: requests, grants, patch and context rounds, arming
+// Round decisions and grants
 
 module lsc_sched_grant
   import lsc_pkg::*;
@@ -88,7 +88,7 @@ module lsc_sched_grant
     return value == PatchIdle || value == PatchHeld;
   endfunction
 
-  // Patches whose current operation ends with this round, holds aside
+  // Find patches free after this round
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       free[p] = state[p] == PatchIdle || state[p] == PatchHeld || state[p] == PatchSplit ||
@@ -115,7 +115,7 @@ module lsc_sched_grant
     end
   end
 
-  // Request conditions that hold from one cycle to the next between boundaries
+  // Evaluate the steady request conditions
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       logic owner;
@@ -159,7 +159,7 @@ module lsc_sched_grant
     end
   end
 
-  // Requests at the boundary, with holds and enables as they are now
+  // Raise requests at the boundary
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       logic patch_ok;
@@ -170,16 +170,16 @@ module lsc_sched_grant
     end
   end
 
-  // Contexts with nothing open and nothing running into the next round. A
-  // release in this cycle counts, because with a deadline of 60 the last parity
-  // closes at the end of phase 63 and its release lands on phase 0.
+  // Find free contexts. A release in this cycle counts, because with a deadline
+  // of 60 the last parity closes at the end of phase 63 and its release lands on
+  // phase 0.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       ctx_free[c] = !(ctx_busy[c] && !ctx_done[c]) && mode[c] != CtxMerge && mode[c] != CtxMerged;
     end
   end
 
-  // Grant oldest first: one request per context, entries within the free count
+  // Grant oldest first within contexts and entries
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       logic older_claim;
@@ -202,7 +202,7 @@ module lsc_sched_grant
     end
   end
 
-  // Patches started by a grant of the instruction at their head
+  // Start the granted patches
   always_comb begin
     for (int x = 0; x < NumPatches; x++) begin
       start[x]   = joined_q[x] && head[x].valid && grant[instr[x].patch_a];
@@ -210,7 +210,7 @@ module lsc_sched_grant
     end
   end
 
-  // Arm one conditional per cycle; a non-Pauli one waits for an idle patch
+  // Arm one conditional per cycle
   always_comb begin
     arm_pop  = '0;
     arm_hold = '0;
@@ -231,7 +231,7 @@ module lsc_sched_grant
     pop = start | arm_pop;
   end
 
-  // Next round of each patch
+  // Decide each patch's next round
   always_comb begin
     for (int x = 0; x < NumPatches; x++) begin
       state_next[x] = PatchIdle;
@@ -272,7 +272,7 @@ module lsc_sched_grant
     end
   end
 
-  // Patch view of the next round for the mask builder
+  // Derive actions for the mask
   always_comb begin
     for (int x = 0; x < NumPatches; x++) begin
       logic xx;
@@ -293,7 +293,7 @@ module lsc_sched_grant
     end
   end
 
-  // Next round of each context and its plan
+  // Plan each context's next round
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       logic split_start;
@@ -360,7 +360,7 @@ module lsc_sched_grant
     end
   end
 
-  // Patch state
+  // Step the patches
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int x = 0; x < NumPatches; x++) begin
@@ -389,7 +389,7 @@ module lsc_sched_grant
     end
   end
 
-  // Holds by armed non-Pauli conditionals
+  // Hold patches for non-Pauli conditionals
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;
@@ -398,7 +398,7 @@ module lsc_sched_grant
     end
   end
 
-  // Arming strobe
+  // Send the arming strobe
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       arm_valid <= 1'b0;
@@ -413,7 +413,7 @@ module lsc_sched_grant
     end
   end
 
-  // Context state and busy flags
+  // Step the contexts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
@@ -436,7 +436,7 @@ module lsc_sched_grant
     end
   end
 
-  // Plan strobe in phase 1
+  // Send the plan in phase 1
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       plan.valid <= 1'b0;
@@ -449,7 +449,7 @@ module lsc_sched_grant
     end
   end
 
-  // Commit entries of the granted merges, splits and measures, in phase 1
+  // Claim commit entries in phase 1
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < NumCtx; k++) begin

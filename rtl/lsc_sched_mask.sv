@@ -1,4 +1,4 @@
-// Mask frame builder and expected readout words
+// Mask frame builder
 
 module lsc_sched_mask
   import lsc_pkg::*;
@@ -73,7 +73,7 @@ module lsc_sched_mask
   assign mask_tlast  = buf_beat[0].last;
   assign frame_busy  = frame_active;
 
-  // Start a frame at the boundary unless the previous one is still going
+  // Start or skip a frame
   always_comb begin
     beat_pop = mask_tvalid && mask_tready;
     last_accept = beat_pop && mask_tlast;
@@ -82,7 +82,7 @@ module lsc_sched_mask
     frame_skip = boundary && frame_open;
   end
 
-  // Header of the next round
+  // Build the header
   always_comb begin
     header.last = 1'b0;
     header.data = '0;
@@ -104,7 +104,7 @@ module lsc_sched_mask
     end
   endfunction
 
-  // Patch range bits of the beat being asked for
+  // Mark patch slots in the beat
   always_comb begin
     patch_bits = '0;
     for (int p = 0; p < NumPatches; p++) begin
@@ -120,7 +120,7 @@ module lsc_sched_mask
     end
   end
 
-  // Ask for one beat while the buffer has room for it
+  // Ask for beats while there is room
   always_comb begin
     buf_level = 2'(buf_valid[0]) + 2'(buf_valid[1]) + 2'(buf_valid[2]);
     beat_idx = beats_asked[BeatW-1:0];
@@ -129,7 +129,7 @@ module lsc_sched_mask
         (3'(buf_level) + 3'(asked_valid)) < 3'(BufDepth);
   end
 
-  // Frame control
+  // Track the frame
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_active <= 1'b0;
@@ -173,7 +173,7 @@ module lsc_sched_mask
     end
   end
 
-  // Buffer input: the header at frame start, else a finished beat
+  // Select the buffer input
   always_comb begin
     buf_push = frame_start || asked_valid;
     if (frame_start) begin
@@ -184,7 +184,7 @@ module lsc_sched_mask
     end
   end
 
-  // Collapsing output buffer
+  // Shift the output buffer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < BufDepth; k++) begin
@@ -218,7 +218,7 @@ module lsc_sched_mask
     end
   end
 
-  // Expected words of the next round, in phase 2
+  // Send expected words in phase 2
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expect_words.valid   <= 1'b0;

@@ -1,4 +1,4 @@
-// Instruction push checks and merge sequence tracking
+// Instruction push checks
 
 module lsc_sched_push
   import lsc_pkg::*;
@@ -40,7 +40,7 @@ module lsc_sched_push
   logic                    not_built;
   logic                    bad_sequence;
 
-  // Decode
+  // Decode the instruction
   always_comb begin
     opcode_raw = push_instr[InstrOpLsb+:4];
     role = push_instr[InstrRoleLsb+:2];
@@ -64,7 +64,7 @@ module lsc_sched_push
     needs_id = two || is_measure;
   end
 
-  // Field checks
+  // Check the fields
   always_comb begin
     bad_field = opcode_raw > 4'(OpCond);
     if (two) begin
@@ -83,7 +83,7 @@ module lsc_sched_push
     not_built = two && role != 2'(RoleLocal);
   end
 
-  // Sequence rule: a merge is followed on both patches by its own split
+  // Check the merge sequence
   always_comb begin
     if (is_merge) begin
       bad_sequence = pending[entry.patch_a] || pending[entry.patch_b];
@@ -95,7 +95,7 @@ module lsc_sched_push
     end
   end
 
-  // Refusal priority
+  // Pick the refusal reason
   always_comb begin
     push_reason = RefuseNone;
     if (bad_field) begin
@@ -117,7 +117,7 @@ module lsc_sched_push
     accept_op = accept && needs_id;
   end
 
-  // Patches whose queues take the instruction
+  // Select the patch queues
   always_comb begin
     push_patches = '0;
     push_patches[entry.patch_a] = 1'b1;
@@ -126,7 +126,7 @@ module lsc_sched_push
     end
   end
 
-  // Tracker update
+  // Track open merges
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending <= '0;

@@ -1,4 +1,4 @@
-// Instruction queue: payload array, per-patch index queues and head registers
+// Instruction queue
 
 module lsc_sched_queue
   import lsc_pkg::*;
@@ -59,7 +59,7 @@ module lsc_sched_queue
   logic    [PatchCountW-1:0] free_count;
   logic    [       QueueW:0] live_count;
 
-  // Entries freed by started or armed instructions, counted at patch A only
+  // Free started entries at patch A
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       pop_valid[p] = pop[p] && head_valid[p];
@@ -68,7 +68,7 @@ module lsc_sched_queue
     end
   end
 
-  // Frees of the previous cycle
+  // Apply last cycle's frees
   always_comb begin
     free_mask  = '0;
     free_count = '0;
@@ -85,7 +85,7 @@ module lsc_sched_queue
     full = live_count == (QueueW + 1)'(QueueDepth);
   end
 
-  // Lowest free payload entry
+  // Pick the lowest free entry
   always_comb begin
     alloc_idx = '0;
     for (int e = QueueDepth - 1; e >= 0; e--) begin
@@ -95,7 +95,7 @@ module lsc_sched_queue
     end
   end
 
-  // Occupancy
+  // Track occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live <= '0;
@@ -114,7 +114,7 @@ module lsc_sched_queue
     end
   end
 
-  // Keep ranks dense: every entry moves down by the freed entries older than it
+  // Keep the push ranks dense
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < QueueDepth; e++) begin
@@ -152,7 +152,7 @@ module lsc_sched_queue
       .rd_data(read_data)
   );
 
-  // Index queue storage
+  // Write the index queues
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPatches; p++) begin
       if (push_en && push_patches[p]) begin
@@ -161,7 +161,7 @@ module lsc_sched_queue
     end
   end
 
-  // Index queue pointers
+  // Move the queue pointers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPatches; p++) begin
@@ -184,7 +184,7 @@ module lsc_sched_queue
     end
   end
 
-  // Pick one empty head register to refill, round robin
+  // Pick a head to refill
   always_comb begin
     read_en = 1'b0;
     read_patch = '0;
@@ -202,14 +202,14 @@ module lsc_sched_queue
     end
   end
 
-  // A push into an empty queue loads its head register at once
+  // Load empty queue heads from the push
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       direct[p] = push_en && push_patches[p] && fifo_count[p] == '0;
     end
   end
 
-  // Refill read and head registers
+  // Refill the head registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refill_valid <= 1'b0;
@@ -241,7 +241,7 @@ module lsc_sched_queue
     end
   end
 
-  // Head payloads are data and are qualified by head_valid
+  // Load head payloads
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPatches; p++) begin
       if (direct[p]) begin
