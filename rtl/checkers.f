@@ -4,3 +4,5 @@ rtl/checkers/lsc_bmap_checker.sv
 rtl/checkers/lsc_frame_checker.sv
 rtl/checkers/lsc_ffwd_checker.sv
 rtl/checkers/lsc_regs_checker.sv
+rtl/checkers/lsc_parity_checker.sv
+rtl/checkers/lsc_commit_checker.sv

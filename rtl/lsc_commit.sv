@@ -332,6 +332,10 @@ module lsc_commit
       .rd_row           (otab_row)
   );
 
+  // Only the scheduler's push port sets rows
+  logic unused_set;
+  assign unused_set = ^{otab_cond.set_valid, otab_cond.set_id, otab_regs.set_valid, otab_regs.set_id};
+
   assign otab_push.row[0] = otab_row[0];
   assign otab_cond.row[0] = otab_row[1];
   assign otab_cond.row[1] = otab_row[2];

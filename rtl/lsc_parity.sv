@@ -84,6 +84,10 @@ module lsc_parity
   assign open_hit  = slot_valid[open_slot] && (slot_round[open_slot] == cadence.open_round);
   assign next_hit  = slot_valid[next_slot] && (slot_round[next_slot] == open_next);
 
+  // The ingest unit only forwards beats and erasures of the open round
+  logic unused_round;
+  assign unused_round = ^{beats.round, beats.erase_round};
+
   // Drain closes the window
   logic drain;
   assign drain = beats.erase_valid && win_valid;

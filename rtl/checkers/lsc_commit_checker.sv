@@ -1,0 +1,280 @@
+// Commit unit assertions
+
+module lsc_commit_checker
+  import lsc_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input session_t            session,
+    input logic     [EntryW:0] free_count,
+    input entry_t              free_idx     [NumCtx],
+    input logic                alloc_valid  [NumCtx],
+    input entry_t              alloc_entry  [NumCtx],
+    input op_id_t              alloc_op_id  [NumCtx],
+    input logic                par_valid    [NumCtx],
+    input entry_t              par_entry    [NumCtx],
+    input logic                end_valid    [NumCtx],
+    input entry_t              end_entry    [NumCtx],
+    input logic                set_valid,
+    input op_id_t              set_id,
+    input logic                commit_valid,
+    input op_id_t              commit_id,
+    input logic                decoder_error,
+    input logic                cor_tvalid,
+    input logic                cor_tready,
+    input logic     [    31:0] cor_tdata
+);
+
+  localparam int unsigned RecordStages = 2;
+
+  typedef logic [CommitEntries-1:0] entry_vec_t;
+
+  // Entries as seen at the ports
+  entry_vec_t live;
+  op_id_t     live_id        [CommitEntries];
+  entry_vec_t got_par;
+  entry_vec_t got_end;
+  entry_vec_t got_final;
+
+  // Records in flight to their take or drop
+  logic       rec_valid      [ RecordStages];
+  op_id_t     rec_id         [ RecordStages];
+  logic       rec_final      [ RecordStages];
+  logic       rec_bad_session[ RecordStages];
+  logic       rec_known      [ RecordStages];
+
+  // Entry of the ID committed in this cycle
+  entry_vec_t commit_hit;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      commit_hit[e] = commit_valid && live[e] && (live_id[e] == commit_id);
+    end
+  end
+
+  // Entry of the record taken or dropped in this cycle
+  logic       take;
+  entry_vec_t id_hit;
+  entry_vec_t take_hit;
+
+  assign take = rec_valid[RecordStages-1] && !decoder_error;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      id_hit[e] = live[e] && (live_id[e] == rec_id[RecordStages-1]);
+    end
+  end
+
+  assign take_hit = take ? id_hit : '0;
+
+  // Entries held now, as the free list must show them
+  entry_vec_t held;
+  logic [EntryW:0] free_expected;
+  entry_t free_idx_expected[NumCtx];
+
+  assign held = live & ~commit_hit;
+
+  always_comb begin
+    int unsigned found;
+    free_expected = '0;
+    found = 0;
+    for (int k = 0; k < NumCtx; k++) begin
+      free_idx_expected[k] = '0;
+    end
+    for (int e = 0; e < CommitEntries; e++) begin
+      if (!held[e]) begin
+        free_expected += 1'b1;
+        if (found < NumCtx) begin
+          free_idx_expected[found] = entry_t'(e);
+        end
+        found++;
+      end
+    end
+  end
+
+  // Whether a record arriving now names a held or newly allocated entry
+  op_id_t cor_id;
+  logic   cor_known;
+
+  assign cor_id = cor_tdata[RecIdLsb+:OpIdW];
+
+  always_comb begin
+    cor_known = 1'b0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      cor_known |= live[e] && (live_id[e] == cor_id);
+    end
+    for (int k = 0; k < NumCtx; k++) begin
+      cor_known |= alloc_valid[k] && (alloc_op_id[k] == cor_id);
+    end
+  end
+
+  // Follow records through the two stages of the unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < RecordStages; s++) begin
+        rec_valid[s] <= 1'b0;
+      end
+    end else begin
+      rec_valid[0] <= cor_tvalid && cor_tready;
+      for (int s = 1; s < RecordStages; s++) begin
+        rec_valid[s] <= rec_valid[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rec_id[0]          <= cor_id;
+    rec_final[0]       <= cor_tdata[RecFinalBit];
+    rec_bad_session[0] <= cor_tdata[RecSessionLsb+:SessionW] != session;
+    rec_known[0]       <= cor_known;
+    for (int s = 1; s < RecordStages; s++) begin
+      rec_id[s]          <= rec_id[s-1];
+      rec_final[s]       <= rec_final[s-1];
+      rec_bad_session[s] <= rec_bad_session[s-1];
+      rec_known[s]       <= rec_known[s-1];
+    end
+  end
+
+  // Track entries from allocation to commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live      <= '0;
+      got_par   <= '0;
+      got_end   <= '0;
+      got_final <= '0;
+    end else begin
+      for (int e = 0; e < CommitEntries; e++) begin
+        if (commit_hit[e]) begin
+          live[e] <= 1'b0;
+        end
+        if (take_hit[e] && rec_final[RecordStages-1]) begin
+          got_final[e] <= 1'b1;
+        end
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        if (par_valid[c]) begin
+          got_par[par_entry[c]] <= 1'b1;
+        end
+        if (end_valid[c]) begin
+          got_end[end_entry[c]] <= 1'b1;
+        end
+      end
+      for (int k = 0; k < NumCtx; k++) begin
+        if (alloc_valid[k]) begin
+          live[alloc_entry[k]]      <= 1'b1;
+          got_par[alloc_entry[k]]   <= 1'b0;
+          got_end[alloc_entry[k]]   <= 1'b0;
+          got_final[alloc_entry[k]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NumCtx; k++) begin
+      if (alloc_valid[k]) begin
+        live_id[alloc_entry[k]] <= alloc_op_id[k];
+      end
+    end
+  end
+
+  // Correction stream acceptance
+  a_cor_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cor_tready);
+
+  a_cor_ready_low_after_reset :
+  assert property (@(posedge clk) rst_n && $past(!rst_n) |-> !cor_tready);
+
+  a_cor_full_rate :
+  assert property (@(posedge clk) rst_n && $past(rst_n, 1) && $past(rst_n, 2) |-> cor_tready);
+
+  a_error_follows_record :
+  assert property (@(posedge clk) disable iff (!rst_n) decoder_error |-> rec_valid[RecordStages-1]);
+
+  a_drop_wrong_session :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid[RecordStages-1] && rec_bad_session[RecordStages-1] |-> decoder_error);
+
+  a_drop_unknown_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid[RecordStages-1] && !rec_known[RecordStages-1] |-> decoder_error);
+
+  a_take_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> (take_hit & ~got_final) != '0);
+
+  a_drop_has_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoder_error |-> rec_bad_session[RecordStages-1] || !rec_known[RecordStages-1]
+      || (id_hit & ~got_final) == '0);
+
+  // Exactly-once commit
+  a_commit_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_hit != '0);
+
+  a_commit_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> (commit_hit & ~(got_par & got_end)) == '0
+      && (commit_hit & ~(got_final | (rec_final[RecordStages-1] ? take_hit : '0))) == '0);
+
+  // Allocation and free list
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == free_expected);
+
+  for (genvar k = 0; k < NumCtx; k++) begin : g_port
+    a_free_idx :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        k < free_count |-> free_idx[k] == free_idx_expected[k]);
+
+    a_alloc_free_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> !held[alloc_entry[k]]);
+
+    a_alloc_within_count :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> k < free_count);
+
+    for (genvar j = 0; j < k; j++) begin : g_other
+      a_alloc_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_valid[k] && alloc_valid[j] |-> alloc_entry[k] != alloc_entry[j]);
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    a_par_held_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) par_valid[c] |-> live[par_entry[c]]);
+
+    a_end_held_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) end_valid[c] |-> live[end_entry[c]]);
+  end
+
+  // Outcome table
+  a_set_not_committing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      set_valid && commit_valid |-> set_id != commit_id);
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) $past(!rst_n) |-> !commit_valid && !decoder_error);
+
+endmodule
+
+bind lsc_commit lsc_commit_checker u_commit_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .session      (session),
+    .free_count   (alloc.free_count),
+    .free_idx     (alloc.free_idx),
+    .alloc_valid  (alloc.valid),
+    .alloc_entry  (alloc.entry),
+    .alloc_op_id  (alloc.op_id),
+    .par_valid    (parity_res.par_valid),
+    .par_entry    (parity_res.par_entry),
+    .end_valid    (parity_res.end_valid),
+    .end_entry    (parity_res.end_entry),
+    .set_valid    (otab_push.set_valid),
+    .set_id       (otab_push.set_id),
+    .commit_valid (commit_bus.valid),
+    .commit_id    (commit_bus.data.op_id),
+    .decoder_error(events.decoder_error),
+    .cor_tvalid   (cor_tvalid),
+    .cor_tready   (cor_tready),
+    .cor_tdata    (cor_tdata)
+);
