@@ -114,26 +114,40 @@ module lsc_regs
     op_id_t     op_id;
   } log_data_reg_t;
 
-  // Selected register
-  reg_e                             reg_sel;
-  logic             [ CounterW-1:0] counter_sel;
+  // Decoded request, captured in the setup phase
+  reg_e                             decode_sel;
+  logic             [WordAddrW-1:0] word_addr;
   logic             [WordAddrW-1:0] counter_offset;
   logic             [WordAddrW-1:0] patch_offset;
+  reg_e                             reg_sel;
+  logic             [ CounterW-1:0] counter_sel;
   patch_t                           patch_sel;
-  logic             [WordAddrW-1:0] word_addr;
+  op_id_t                           index;
+  logic                             request_write;
+  logic             [         31:0] wdata;
+  logic             [          3:0] strb;
 
   // Access
   logic                             ready_q;
   logic                             ready;
+  logic                             setup;
   logic                             access;
   logic                             write;
   logic                             read;
   logic             [         31:0] byte_mask;
   logic             [         31:0] old_value;
-  logic             [         31:0] new_value;
+  ctrl_reg_t                        ctrl_cur;
+  patch_range_reg_t                 range_cur;
+  patch_cfg_reg_t                   cfg_cur;
   ctrl_reg_t                        ctrl_new;
   patch_range_reg_t                 range_new;
   patch_cfg_reg_t                   cfg_new;
+  round_t                           start_round_new;
+  phase_t                           deadline_new;
+  logic             [          7:0] link_timeout_new;
+  logic             [         31:0] instr_lo_new;
+  logic             [         31:0] instr_hi_new;
+  logic             [NumCauses-1:0] irq_enable_new;
   logic             [         31:0] read_value;
   logic                             read_only;
   logic                             range_error;
@@ -150,12 +164,12 @@ module lsc_regs
   logic             [         31:0] instr_lo_q;
   logic             [         31:0] instr_hi_q;
   refuse_e                          refuse_q;
-  patch_cfg_t                       patch_q        [ NumPatches];
+  patch_cfg_t                       patch_q          [ NumPatches];
   logic             [NumCauses-1:0] irq_status_q;
   logic             [NumCauses-1:0] irq_enable_q;
   logic             [NumCauses-1:0] causes;
-  count_t                           counter_q      [NumCounters];
-  inc_t                             counter_inc    [NumCounters];
+  count_t                           counter_q        [NumCounters];
+  inc_t                             counter_inc      [NumCounters];
   logic                             conflict_q;
   logic                             conflict_rise;
   logic                             log_overflow_q;
@@ -171,44 +185,42 @@ module lsc_regs
   assign word_addr = paddr[11:2];
   assign counter_offset = word_addr - CounterBase;
   assign patch_offset = word_addr - PatchBase;
-  assign counter_sel = counter_offset[CounterW-1:0];
-  assign patch_sel = patch_offset[1+:PatchW];
 
   always_comb begin
-    reg_sel = RegNone;
+    decode_sel = RegNone;
     unique case (word_addr[WordAddrW-1:8])
       2'b00: begin
         if (word_addr >= CounterBase && word_addr < CounterBase + WordAddrW'(NumCounters)) begin
-          reg_sel = RegCounter;
+          decode_sel = RegCounter;
         end else if (word_addr >= PatchBase && word_addr < PatchBase + WordAddrW'(2 * NumPatches)) begin
-          reg_sel = word_addr[0] ? RegPatchCfg : RegPatchRange;
+          decode_sel = word_addr[0] ? RegPatchCfg : RegPatchRange;
         end else begin
           case (word_addr[7:0])
-            8'h00:   reg_sel = RegId;
-            8'h01:   reg_sel = RegCtrl;
-            8'h02:   reg_sel = RegStartRound;
-            8'h03:   reg_sel = RegDeadline;
-            8'h04:   reg_sel = RegLinkTimeout;
-            8'h05:   reg_sel = RegStatus;
-            8'h06:   reg_sel = RegInstrLo;
-            8'h07:   reg_sel = RegInstrHi;
-            8'h08:   reg_sel = RegQueue;
-            8'h09:   reg_sel = RegMapCtrl;
-            8'h0A:   reg_sel = RegFrame;
-            8'h0B:   reg_sel = RegXform;
-            8'h0C:   reg_sel = RegLogData;
-            8'h0D:   reg_sel = RegLogStatus;
-            8'h0E:   reg_sel = RegIrqStatus;
-            8'h0F:   reg_sel = RegIrqEnable;
-            default: reg_sel = RegNone;
+            8'h00:   decode_sel = RegId;
+            8'h01:   decode_sel = RegCtrl;
+            8'h02:   decode_sel = RegStartRound;
+            8'h03:   decode_sel = RegDeadline;
+            8'h04:   decode_sel = RegLinkTimeout;
+            8'h05:   decode_sel = RegStatus;
+            8'h06:   decode_sel = RegInstrLo;
+            8'h07:   decode_sel = RegInstrHi;
+            8'h08:   decode_sel = RegQueue;
+            8'h09:   decode_sel = RegMapCtrl;
+            8'h0A:   decode_sel = RegFrame;
+            8'h0B:   decode_sel = RegXform;
+            8'h0C:   decode_sel = RegLogData;
+            8'h0D:   decode_sel = RegLogStatus;
+            8'h0E:   decode_sel = RegIrqStatus;
+            8'h0F:   decode_sel = RegIrqEnable;
+            default: decode_sel = RegNone;
           endcase
         end
       end
       2'b01, 2'b10, 2'b11: begin
         if (word_addr >= MapBase && word_addr < MapBase + WordAddrW'(MapWords)) begin
-          reg_sel = RegMap;
+          decode_sel = RegMap;
         end else if (word_addr >= OutcomeBase && word_addr < MapBase) begin
-          reg_sel = RegOutcome;
+          decode_sel = RegOutcome;
         end
       end
     endcase
@@ -225,39 +237,66 @@ module lsc_regs
 
   // Refuse accesses from the first reset cycle on, before the flag clears
   assign ready  = ready_q && rst_n;
+  assign setup  = psel && !penable;
   assign access = psel && penable && ready;
-  assign write  = access && pwrite;
-  assign read   = access && !pwrite;
+  assign write  = access && request_write;
+  assign read   = access && !request_write;
+
+  // The bus holds the request from the setup phase to the end of the access,
+  // so it is decoded and captured in the setup phase. This keeps paddr and
+  // pwdata off the paths to pslverr and prdata. A setup phase in the last
+  // reset cycle is still captured, so its access completes after reset.
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      reg_sel <= decode_sel;
+      counter_sel <= counter_offset[CounterW-1:0];
+      patch_sel <= patch_offset[1+:PatchW];
+      index <= paddr[2+:OpIdW];
+      request_write <= pwrite;
+    end else if (!rst_n) begin
+      reg_sel <= RegNone;
+      counter_sel <= '0;
+      patch_sel <= '0;
+      index <= '0;
+      request_write <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      wdata <= pwdata;
+      strb  <= pstrb;
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      byte_mask[8*b+:8] = {8{pstrb[b]}};
+      byte_mask[8*b+:8] = {8{strb[b]}};
     end
+  end
+
+  // Assemble the registers with several fields
+  always_comb begin
+    ctrl_cur = '0;
+    ctrl_cur.run = ctrl.running;
+    ctrl_cur.sync_en = sync_en_q;
+    ctrl_cur.session = session_q;
+
+    range_cur = '0;
+    range_cur.base = patch_q[patch_sel].base;
+    range_cur.count = patch_q[patch_sel].count;
+
+    cfg_cur = '0;
+    cfg_cur.distance = patch_q[patch_sel].distance;
+    cfg_cur.enable = patch_q[patch_sel].enable;
   end
 
   // Read the current value of the register
   always_comb begin
-    ctrl_reg_t ctrl_value;
-    patch_range_reg_t range_value;
-    patch_cfg_reg_t cfg_value;
-
-    ctrl_value = '0;
-    ctrl_value.run = ctrl.running;
-    ctrl_value.sync_en = sync_en_q;
-    ctrl_value.session = session_q;
-
-    range_value = '0;
-    range_value.base = patch_q[patch_sel].base;
-    range_value.count = patch_q[patch_sel].count;
-
-    cfg_value = '0;
-    cfg_value.distance = patch_q[patch_sel].distance;
-    cfg_value.enable = patch_q[patch_sel].enable;
-
     old_value = '0;
     case (reg_sel)
       RegId: old_value = BlockId;
-      RegCtrl: old_value = ctrl_value;
+      RegCtrl: old_value = ctrl_cur;
       RegStartRound: old_value[RoundW-1:0] = start_round_q;
       RegDeadline: old_value[PhaseW-1:0] = deadline_q;
       RegLinkTimeout: old_value[7:0] = link_timeout_q;
@@ -302,8 +341,8 @@ module lsc_regs
           end
         end
       end
-      RegPatchRange: old_value = range_value;
-      RegPatchCfg: old_value = cfg_value;
+      RegPatchRange: old_value = range_cur;
+      RegPatchCfg: old_value = cfg_cur;
       RegOutcome: begin
         old_value[0] = otab.row[0].in_flight;
         old_value[1] = otab.row[0].committed;
@@ -315,10 +354,19 @@ module lsc_regs
     endcase
   end
 
-  assign new_value = (old_value & ~byte_mask) | (pwdata & byte_mask);
-
-  assign range_new = patch_range_reg_t'(new_value);
-  assign cfg_new   = patch_cfg_reg_t'(new_value);
+  // Merge the written bytes into each register
+  assign ctrl_new = (ctrl_cur & ~byte_mask) | (wdata & byte_mask);
+  assign range_new = (range_cur & ~byte_mask) | (wdata & byte_mask);
+  assign cfg_new = (cfg_cur & ~byte_mask) | (wdata & byte_mask);
+  assign start_round_new = (start_round_q & ~byte_mask[RoundW-1:0])
+      | (wdata[RoundW-1:0] & byte_mask[RoundW-1:0]);
+  assign deadline_new = (deadline_q & ~byte_mask[PhaseW-1:0])
+      | (wdata[PhaseW-1:0] & byte_mask[PhaseW-1:0]);
+  assign link_timeout_new = (link_timeout_q & ~byte_mask[7:0]) | (wdata[7:0] & byte_mask[7:0]);
+  assign instr_lo_new = (instr_lo_q & ~byte_mask) | (wdata & byte_mask);
+  assign instr_hi_new = (instr_hi_q & ~byte_mask) | (wdata & byte_mask);
+  assign irq_enable_new = (irq_enable_q & ~byte_mask[NumCauses-1:0])
+      | (wdata[NumCauses-1:0] & byte_mask[NumCauses-1:0]);
 
   // Check the access
   always_comb begin
@@ -327,10 +375,9 @@ module lsc_regs
     case (reg_sel)
       RegId, RegStatus, RegQueue, RegFrame, RegXform, RegLogData, RegOutcome: read_only = 1'b1;
       RegDeadline: begin
-        range_error = new_value[PhaseW-1:0] < PhaseW'(DeadlineMin)
-            || new_value[PhaseW-1:0] > PhaseW'(DeadlineMax);
+        range_error = deadline_new < PhaseW'(DeadlineMin) || deadline_new > PhaseW'(DeadlineMax);
       end
-      RegLinkTimeout: range_error = new_value[7:0] < 8'(LinkTimeoutMin);
+      RegLinkTimeout: range_error = link_timeout_new < 8'(LinkTimeoutMin);
       RegPatchRange: begin
         range_error = RangeW'(range_new.base) + RangeW'(range_new.count) > RangeW'(NumSlots);
       end
@@ -347,7 +394,7 @@ module lsc_regs
 
   assign pready = ready;
   assign pslverr = access && error;
-  assign prdata = read && !error ? read_value : '0;
+  assign prdata = read ? read_value : '0;
   assign read_value = old_value;
 
   // Control registers
@@ -372,12 +419,12 @@ module lsc_regs
             sync_en_q <= ctrl_new.sync_en;
             session_q <= ctrl_new.session;
           end
-          RegStartRound: start_round_q <= new_value[RoundW-1:0];
-          RegDeadline: deadline_q <= new_value[PhaseW-1:0];
-          RegLinkTimeout: link_timeout_q <= new_value[7:0];
-          RegInstrLo: instr_lo_q <= new_value;
-          RegInstrHi: instr_hi_q <= new_value;
-          RegIrqEnable: irq_enable_q <= new_value[NumCauses-1:0];
+          RegStartRound: start_round_q <= start_round_new;
+          RegDeadline: deadline_q <= deadline_new;
+          RegLinkTimeout: link_timeout_q <= link_timeout_new;
+          RegInstrLo: instr_lo_q <= instr_lo_new;
+          RegInstrHi: instr_hi_q <= instr_hi_new;
+          RegIrqEnable: irq_enable_q <= irq_enable_new;
           RegPatchRange: begin
             patch_q[patch_sel].base  <= range_new.base;
             patch_q[patch_sel].count <= range_new.count;
@@ -396,7 +443,6 @@ module lsc_regs
   end
 
   // Scheduler controls
-  assign ctrl_new = ctrl_reg_t'(new_value);
 
   always_comb begin
     // Let a write that sets RUN also bring its own SYNC_EN and SESSION
@@ -406,7 +452,7 @@ module lsc_regs
       ctrl.sync_en = ctrl_new.sync_en;
       ctrl.session = ctrl_new.session;
     end
-    ctrl.run_set = write && reg_sel == RegCtrl && pstrb[0] && pwdata[0];
+    ctrl.run_set = write && reg_sel == RegCtrl && strb[0] && wdata[0];
   end
 
   assign ctrl.start_round = start_round_q;
@@ -414,18 +460,18 @@ module lsc_regs
   assign ctrl.link_timeout = link_timeout_q;
   assign ctrl.patch = patch_q;
   assign ctrl.push_valid = push;
-  assign ctrl.push_instr = {new_value, instr_lo_q};
+  assign ctrl.push_instr = {instr_hi_new, instr_lo_q};
 
   // Map window
   assign mapwin.wr_valid = write && reg_sel == RegMap;
-  assign mapwin.wr_addr = paddr[2+:$clog2(MapWords)];
-  assign mapwin.wr_data = pwdata;
-  assign mapwin.wr_strb = pstrb;
-  assign mapwin.rd_addr = paddr[2+:$clog2(MapWords)];
-  assign mapwin.swap_req = write && reg_sel == RegMapCtrl && pstrb[0] && pwdata[0];
+  assign mapwin.wr_addr = index[0+:$clog2(MapWords)];
+  assign mapwin.wr_data = wdata;
+  assign mapwin.wr_strb = strb;
+  assign mapwin.rd_addr = index[0+:$clog2(MapWords)];
+  assign mapwin.swap_req = write && reg_sel == RegMapCtrl && strb[0] && wdata[0];
 
   // Outcome table window
-  assign otab.id[0] = paddr[2+:OpIdW];
+  assign otab.id[0] = index;
   assign otab.set_valid = 1'b0;
   assign otab.set_id = '0;
 
@@ -512,11 +558,11 @@ module lsc_regs
     end else begin
       conflict_q <= mapwin.conflict;
       if (write && reg_sel == RegIrqStatus) begin
-        irq_status_q <= (irq_status_q & ~(pwdata[NumCauses-1:0] & byte_mask[NumCauses-1:0])) | causes;
+        irq_status_q <= (irq_status_q & ~(wdata[NumCauses-1:0] & byte_mask[NumCauses-1:0])) | causes;
       end else begin
         irq_status_q <= irq_status_q | causes;
       end
-      if (write && reg_sel == RegLogStatus && pstrb[1] && pwdata[9]) begin
+      if (write && reg_sel == RegLogStatus && strb[1] && wdata[9]) begin
         log_overflow_q <= log_overflow;
       end else begin
         log_overflow_q <= log_overflow_q || log_overflow;
