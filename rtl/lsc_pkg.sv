@@ -19,7 +19,6 @@ package lsc_pkg;
   // Round cadence
   localparam int unsigned RoundCycles = 64;
   localparam int unsigned MaskBeats = 16;
-  localparam int unsigned MaskFrameBeats = MaskBeats + 1;
   localparam int unsigned MaskLastPhase = 47;
   localparam int unsigned EventFrameBeats = MaskBeats + 2;
   localparam int unsigned DeadlineMin = 1;
@@ -29,7 +28,6 @@ package lsc_pkg;
   localparam int unsigned LinkTimeoutMin = 8;
   localparam int unsigned LinkTimeoutReset = 16;
   localparam int unsigned DistanceMin = 3;
-  localparam int unsigned DistanceMax = 15;
 
   // Widths
   localparam int unsigned PatchW = $clog2(NumPatches);
@@ -49,7 +47,6 @@ package lsc_pkg;
   localparam int unsigned GateW = 4;
   localparam int unsigned ActionW = 4;
   localparam int unsigned XformW = 4;
-  localparam int unsigned AgeW = QueueW + 1;
 
   typedef logic [PatchW-1:0] patch_t;
   typedef logic [SlotW-1:0] slot_t;
@@ -73,9 +70,6 @@ package lsc_pkg;
   // Pauli as {x, z}
   typedef logic [1:0] pauli_t;
   localparam pauli_t PauliI = 2'b00;
-  localparam pauli_t PauliZ = 2'b01;
-  localparam pauli_t PauliX = 2'b10;
-  localparam pauli_t PauliY = 2'b11;
 
   // Clifford frame transform, a 2x2 matrix over GF(2)
   // bit 0: image of X has x, bit 1: image of X has z,
@@ -143,12 +137,8 @@ package lsc_pkg;
   localparam int unsigned InstrLinkTagLsb = 34;
   localparam int unsigned InstrBasisXBit = 33;
   localparam int unsigned InstrCountLsb = 0;
-  localparam int unsigned InstrCondId0Lsb = 44;
-  localparam int unsigned InstrCondId1Lsb = 36;
-  localparam int unsigned InstrCondCodeLsb = 33;
   localparam int unsigned InstrCondPauliBit = 32;
   localparam int unsigned InstrCondGateLsb = 28;
-  localparam int unsigned InstrCondTagLsb = 0;
 
   typedef struct packed {
     opcode_e opcode;
@@ -212,9 +202,6 @@ package lsc_pkg;
   localparam int unsigned EvSessionLsb = 56;
 
   // Issue beat
-  localparam int unsigned IssuePatchLsb = 0;
-  localparam int unsigned IssueGateLsb = 4;
-  localparam int unsigned IssueTagLsb = 8;
   localparam int unsigned IssueUnreliableBit = 16;
 
   // Error causes, also the interrupt bit order
