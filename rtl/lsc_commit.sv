@@ -151,13 +151,29 @@ module lsc_commit
   end
 
   // Pick one ready entry, the one the record completes first
-  entry_vec_t ready;
+  entry_vec_t ready_held;
+  entry_vec_t ready_first;
   entry_vec_t rec_ready;
   entry_vec_t commit_vec;
 
-  assign ready      = ent_valid & ent_has_par & ent_has_end & final_now;
-  assign rec_ready  = ready & take_vec;
-  assign commit_vec = (|rec_ready) ? rec_ready : (ready & (~ready + entry_vec_t'(1)));
+  // Entries that were complete before this cycle come from flops alone, so
+  // their priority select runs while the record match settles. The record's
+  // own entry is disjoint from them, because a record after the final drops.
+  assign ready_held = ent_valid & ent_has_par & ent_has_end & ent_has_final;
+  assign rec_ready  = take_vec & ent_has_par & ent_has_end & {CommitEntries{rec_final}};
+
+  always_comb begin
+    entry_vec_t below;
+    below = '0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      ready_first[e] = ready_held[e] && !below[e];
+      if (e + 1 < CommitEntries) begin
+        below[e+1] = below[e] || ready_held[e];
+      end
+    end
+  end
+
+  assign commit_vec = (|rec_ready) ? rec_ready : ready_first;
 
   // Select the committed entry
   commit_t    commit_next;
@@ -273,24 +289,31 @@ module lsc_commit
   end
 
   // Count free entries and list the first four
-  logic   [EntryW:0] free_count_next;
-  entry_t            free_idx_next   [AllocPorts];
+  entry_vec_t            free_next;
+  logic       [EntryW:0] free_rank       [CommitEntries];
+  logic       [EntryW:0] free_count_next;
+  entry_t                free_idx_next   [   AllocPorts];
+
+  assign free_next = ~valid_next;
+
+  // Rank each free entry by the free entries below it, so that the list is
+  // a flat select rather than a chain of four priority encoders.
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      free_rank[e] = (EntryW + 1)'($countones(free_next & entry_vec_t'((1 << e) - 1)));
+    end
+  end
+
+  assign free_count_next = free_rank[CommitEntries-1] + (EntryW + 1)'(free_next[CommitEntries-1]);
 
   always_comb begin
-    entry_vec_t remaining;
-    free_count_next = '0;
-    for (int e = 0; e < CommitEntries; e++) begin
-      free_count_next += (EntryW + 1)'(!valid_next[e]);
-    end
-    remaining = ~valid_next;
     for (int k = 0; k < AllocPorts; k++) begin
       free_idx_next[k] = '0;
-      for (int e = CommitEntries - 1; e >= 0; e--) begin
-        if (remaining[e]) begin
-          free_idx_next[k] = entry_t'(e);
+      for (int e = 0; e < CommitEntries; e++) begin
+        if (free_next[e] && (free_rank[e] == (EntryW + 1)'(k))) begin
+          free_idx_next[k] |= entry_t'(e);
         end
       end
-      remaining[free_idx_next[k]] = 1'b0;
     end
   end
 
