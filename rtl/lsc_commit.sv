@@ -158,7 +158,7 @@ module lsc_commit
 
   // Entries that were complete before this cycle come from flops alone, so
   // their priority select runs while the record match settles. The record's
-  // own entry is disjoint from them, because a record after the final drops.
+  // own entry is never among them, since a record after a final is dropped.
   assign ready_held = ent_valid & ent_has_par & ent_has_end & ent_has_final;
   assign rec_ready  = take_vec & ent_has_par & ent_has_end & {CommitEntries{rec_final}};
 

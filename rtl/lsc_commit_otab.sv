@@ -19,7 +19,7 @@ module lsc_commit_otab
 
   otab_row_t rows[NumOpIds];
 
-  // Update rows, a set after a commit of the same ID
+  // Update rows, a set winning over a commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < NumOpIds; i++) begin

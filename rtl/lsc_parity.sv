@@ -23,7 +23,7 @@ module lsc_parity
     logic   last_round;
   } ctx_track_t;
 
-  // Plan store, one slot per round parity
+  // Plan store, even and odd rounds
   logic       slot_valid [PlanSlots];
   round_t     slot_round [PlanSlots];
   ctx_track_t slot_ctx   [PlanSlots] [  NumCtx];
