@@ -19,6 +19,7 @@ package lsc_pkg;
   // Round cadence
   localparam int unsigned RoundCycles = 64;
   localparam int unsigned MaskBeats = 16;
+  localparam int unsigned MaskFrameBeats = MaskBeats + 1;
   localparam int unsigned MaskLastPhase = 47;
   localparam int unsigned EventFrameBeats = MaskBeats + 2;
   localparam int unsigned DeadlineMin = 1;
