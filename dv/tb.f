@@ -1,0 +1,10 @@
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/lsc_tb_pkg.sv
+dv/tb/lsc_model.sv
+dv/tb/lsc_apb_bfm.sv
+dv/tb/lsc_lane_bfm.sv
+dv/tb/lsc_seq_bfm.sv
+dv/tb/lsc_dec_bfm.sv
+dv/tb/lsc_timebase.sv
+dv/tb/tb.sv

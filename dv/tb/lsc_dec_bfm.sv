@@ -1,0 +1,107 @@
+// Decoder model, event sink and correction source
+//
+//   set_event_backpressure(input int percent)
+//   set_record_gap(input int percent)
+//   set_seed(input logic [63:0] seed)
+//   stall_events(input bit on)
+//   send_record(input logic [31:0] record)      queue one record, return at once
+//   wait_records()                              return when the queue is empty
+//   event_frames[$], event_frame_end[$]          frames of 18 beats, cycle of the last
+//   records_sent[$], record_cycle[$]            accepted records and their cycles
+//
+// Records leave in queue order, one per cycle at most.
+
+module lsc_dec_bfm
+  import lsc_tb_pkg::*;
+(
+    input  logic          clk,
+    input  longint        cycle,
+    input  logic          ev_tvalid,
+    output logic          ev_tready,
+    input  logic   [63:0] ev_tdata,
+    input  logic          ev_tlast,
+    output logic          cor_tvalid,
+    input  logic          cor_tready,
+    output logic   [31:0] cor_tdata
+);
+
+  typedef logic [63:0] frame_t[$];
+
+  int event_backpressure;
+  int record_gap;
+  bit events_stalled;
+  logic [63:0] rng;
+
+  logic [63:0] current[$];
+  frame_t event_frames[$];
+  longint event_frame_end[$];
+  logic [31:0] outgoing[$];
+  logic [31:0] records_sent[$];
+  longint record_cycle[$];
+  bit presented;
+
+  initial begin
+    ev_tready = 1'b0;
+    cor_tvalid = 1'b0;
+    cor_tdata = '0;
+    rng = 64'hDEC0_0000_0000_0001;
+  end
+
+  task automatic set_event_backpressure(input int percent);
+    event_backpressure = percent;
+  endtask
+
+  task automatic set_record_gap(input int percent);
+    record_gap = percent;
+  endtask
+
+  task automatic set_seed(input logic [63:0] seed);
+    rng = seed;
+  endtask
+
+  task automatic stall_events(input bit on);
+    events_stalled = on;
+  endtask
+
+  task automatic send_record(input logic [31:0] record);
+    outgoing.push_back(record);
+  endtask
+
+  task automatic wait_records();
+    while (outgoing.size() > 0) @(posedge clk);
+  endtask
+
+  // Drive the ready line and the next record
+  always @(negedge clk) begin
+    ev_tready = !events_stalled && !rng_percent(rng, event_backpressure);
+    if (!presented) begin
+      if (outgoing.size() > 0 && !rng_percent(rng, record_gap)) begin
+        cor_tvalid = 1'b1;
+        cor_tdata  = outgoing[0];
+        presented  = 1'b1;
+      end else begin
+        cor_tvalid = 1'b0;
+        cor_tdata  = '0;
+      end
+    end
+  end
+
+  // Record transfers
+  always @(posedge clk) begin
+    if (ev_tvalid === 1'b1 && ev_tready === 1'b1) begin
+      current.push_back(ev_tdata);
+      if (ev_tlast === 1'b1) begin
+        event_frames.push_back(current);
+        event_frame_end.push_back(cycle);
+        current.delete();
+      end
+    end
+    if (cor_tvalid === 1'b1 && cor_tready === 1'b1) begin
+      records_sent.push_back(cor_tdata);
+      record_cycle.push_back(cycle);
+      void'(outgoing.pop_front());
+      presented = 1'b0;
+    end
+  end
+
+endmodule

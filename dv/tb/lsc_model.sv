@@ -1,0 +1,2094 @@
+// Reference model and scoreboards of one block
+//
+//   new(string name)
+//   step(input port_sample_t sample, input longint cycle)   once per clock edge
+//   plan_of(input longint round_index, output round_plan_t plan)
+//   round_index_of(input longint cycle), phase_of(input longint cycle)
+//   report_summary()
+//
+// The model watches every port of its block, including APB, and predicts the
+// mask frames, event frames, commits, outcome table, log, frame, transform,
+// issue beats, counters and interrupt causes. Rounds are counted from 0 at
+// START_ROUND so that the 16-bit round number may wrap.
+
+package lsc_model_pkg;
+  import lsc_tb_pkg::*;
+
+  typedef struct {
+    logic rst_n;
+    logic round_sync;
+    logic [11:0] paddr;
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [31:0] pwdata;
+    logic [3:0] pstrb;
+    logic [31:0] prdata;
+    logic pready;
+    logic pslverr;
+    logic irq;
+    logic [NumReadoutLanes-1:0] ro_tvalid;
+    logic [NumReadoutLanes-1:0] ro_tready;
+    logic [31:0] ro_tdata[NumReadoutLanes];
+    logic mask_tvalid;
+    logic mask_tready;
+    logic mask_tlast;
+    logic [63:0] mask_tdata;
+    logic iss_tvalid;
+    logic iss_tready;
+    logic [31:0] iss_tdata;
+    logic ev_tvalid;
+    logic ev_tready;
+    logic ev_tlast;
+    logic [63:0] ev_tdata;
+    logic cor_tvalid;
+    logic cor_tready;
+    logic [31:0] cor_tdata;
+    logic east_tx_valid;
+    logic west_tx_valid;
+  } port_sample_t;
+
+  // What the stimulus may ask of a planned round
+  typedef struct {
+    bit planned;
+    bit lost;
+    logic [NumWords-1:0] expected;
+    logic [NumSlots-1:0] mask;
+    logic [NumContexts-1:0] active;
+    int parity_id[NumContexts];
+    logic [NumSlots-1:0] context_mask[NumContexts];
+  } round_plan_t;
+
+  localparam longint Never = 64'sh3FFF_FFFF_FFFF_FFFF;
+
+  // Patch operation kinds
+  localparam int KindNone = 0;
+  localparam int KindMerge = 1;
+  localparam int KindSplit = 2;
+  localparam int KindMeasure = 3;
+  localparam int KindRotate = 4;
+  localparam int KindWait = 5;
+
+  typedef struct {
+    int seq;
+    logic [63:0] word;
+    int opcode;
+    int patch_a;
+    int patch_b;
+    int ctx;
+    int id;
+    int target;
+    logic [1:0] pauli;
+    int basis;
+    int count;
+    longint push_cycle;
+    longint eligible_round;
+  } instr_t;
+
+  typedef struct {
+    int kind;
+    longint first;
+    longint last;
+    bit merged;
+    int merge_context;
+    int merge_action;
+    int basis;
+    int hold;
+    longint release_cycle;
+  } patch_state_t;
+
+  typedef struct {
+    bit merge_open;
+    longint free_round;
+    longint active_from;
+    longint active_to;
+  } context_state_t;
+
+  typedef struct {
+    int id;
+    int kind;
+    int ctx;
+    int target;
+    logic [1:0] pauli;
+    logic [3:0] t0;
+    longint first_active;
+    longint last_active;
+    longint parity_round;
+    longint grant_cycle;
+    bit raw;
+    bit unreliable;
+    bit closed;
+    longint close_cycle;
+    bit flip;
+    bit frame_x;
+    bit frame_z;
+    bit final_in;
+    longint final_cycle;
+    bit commit_scheduled;
+  } op_t;
+
+  typedef struct {
+    int seq;
+    int patch;
+    int id0;
+    int id1;
+    int condition;
+    bit pauli_kind;
+    int gate;
+    logic [1:0] pauli;
+    int tag;
+    bit need0;
+    bit need1;
+    bit known0;
+    bit known1;
+    bit outcome0;
+    bit outcome1;
+    bit unreliable0;
+    bit unreliable1;
+    bit armed;
+    longint arm_cycle;
+    logic [3:0] t0;
+    bit decided;
+    longint decide_cycle;
+    bit taken;
+    bit issued;
+    longint issue_cycle;
+    bit done;
+    longint push_cycle;
+  } cond_t;
+
+  typedef struct {
+    bit planned;
+    logic [31:0] actions;
+    logic [NumSlots-1:0] mask;
+    logic [NumWords-1:0] expected;
+    logic [NumContexts-1:0] active;
+    int parity_id[NumContexts];
+    logic [NumSlots-1:0] context_mask[NumContexts];
+    logic [NumSlots-1:0] data;
+    logic [NumWords-1:0] written;
+    logic [NumWords-1:0] erased;
+    bit lost;
+    bit skipped;
+    int mask_ready_cycles;
+  } round_t;
+
+  typedef struct {
+    int id;
+    bit outcome;
+    bit unreliable;
+    int round;
+    longint commit_cycle;
+    bit exact;
+  } log_entry_t;
+
+  typedef struct {
+    longint round;
+    logic [63:0] beats[EventBeats];
+    int count;
+    int next;
+    longint earliest;
+  } frame_expect_t;
+
+  typedef struct {
+    int id;
+    longint cycle;
+    bit exact;
+  } commit_job_t;
+
+  class lsc_model;
+    string name;
+    string test_name;
+    int errors;
+    int error_print_limit = 40;
+    int notes;
+    bit check_reads = 1'b1;
+    bit allow_late = 1'b0;
+    bit allow_lost = 1'b0;
+    bit verbose = 1'b0;
+    longint cycle;
+
+    // Reset
+    bit in_reset;
+    longint reset_release;
+
+    // Registers
+    logic [31:0] ctrl;
+    int start_round_reg;
+    int deadline_shadow;
+    int deadline_active;
+    longint deadline_write_cycle;
+    int link_timeout;
+    int patch_base_shadow[NumPatches];
+    int patch_count_shadow[NumPatches];
+    int patch_dist_shadow[NumPatches];
+    bit patch_enable_shadow[NumPatches];
+    bit patch_table_pending;
+    longint patch_write_cycle;
+    int patch_base[NumPatches];
+    int patch_count[NumPatches];
+    int patch_dist[NumPatches];
+    bit patch_enable[NumPatches];
+    logic [NumSlots-1:0] patch_slots[NumPatches];
+    logic [31:0] instr_lo;
+    logic [31:0] instr_hi;
+    logic [3:0] map_shadow[NumSlots];
+    logic [3:0] map_active[NumSlots];
+    logic [NumSlots-1:0] context_slots[NumContexts];
+    bit swap_pending;
+    bit swap_conflict;
+    bit swap_conflict_counted;
+    longint swap_request_cycle;
+    longint map_write_cycle;
+    logic [6:0] irq_status;
+    logic [6:0] irq_enable;
+    longint irq_changed;
+    int counters[NumCounters];
+    longint counter_changed[NumCounters];
+    int refuse_reason;
+    longint refuse_changed;
+    bit log_overflow;
+
+    // Cadence
+    bit started;
+    bit armed_sync;
+    longint phase0_cycle;
+    int start_round;
+    int session;
+    longint round_index;
+    int phase;
+    bit running;
+
+    // Queue, patches, contexts
+    instr_t instrs[int];
+    int next_seq;
+    int patch_queue[NumPatches][$];
+    patch_state_t patches[NumPatches];
+    context_state_t contexts[NumContexts];
+    int open_merge_a[NumPatches];
+    int open_merge_b[NumPatches];
+    int open_merge_context[NumPatches];
+    bit open_merge[NumPatches];
+
+    // Commit
+    op_t ops[int];
+    commit_job_t commit_jobs[$];
+    int commits_this_cycle;
+    bit otab_in_flight[NumIds];
+    bit otab_committed[NumIds];
+    bit otab_outcome[NumIds];
+    bit otab_unreliable[NumIds];
+    longint otab_changed[NumIds];
+    longint otab_uncertain_until[NumIds];
+    longint commit_cycle_of[NumIds];
+    int total_commits;
+
+    // Conditionals, frame
+    cond_t conds[int];
+    int retired[$];
+    logic [1:0] frame[NumPatches];
+    logic [3:0] xform[NumPatches];
+    longint frame_uncertain_until;
+    longint issue_valid_since;
+    bit issue_valid_seen;
+    int worst_commit_latency;
+    int worst_arm_latency;
+    int commit_latency_samples;
+    int arm_latency_samples;
+    longint issue_busy[$];
+    int issues_seen;
+
+    // Rounds and streams
+    round_t rounds[longint];
+    frame_expect_t mask_expect[$];
+    frame_expect_t event_expect[$];
+    longint mask_done[longint];
+    longint event_done[longint];
+    log_entry_t log_q[$];
+    longint log_uncertain_until;
+    int mask_frames_checked;
+    int event_frames_checked;
+    int masks_late;
+    int masks_skipped;
+    int rounds_lost;
+
+    function new(string name);
+      this.name = name;
+      errors = 0;
+      notes = 0;
+      reset_state();
+    endfunction
+
+    // Reporting
+    function void report(string message);
+      errors++;
+      if (errors <= error_print_limit)
+        $error(
+            "%s round %0d phase %0d cycle %0d: %s",
+            name,
+            round_number(
+                round_index
+            ),
+            phase,
+            cycle,
+            message
+        );
+      else if (errors == error_print_limit + 1)
+        $error("%s: further mismatches are counted but not printed", name);
+    endfunction
+
+    function void trace(string message);
+      if (verbose) $display("%s %0d.%0d: %s", name, round_number(round_index), phase, message);
+    endfunction
+
+    function void note(string message);
+      notes++;
+      $display("NOTE %s round %0d phase %0d: %s", name, round_number(round_index), phase, message);
+    endfunction
+
+    function int round_number(longint index);
+      return int'((longint'(start_round) + index) & 64'hFFFF);
+    endfunction
+
+    function longint round_index_of(longint at_cycle);
+      if (!started || at_cycle < phase0_cycle) return -1;
+      return (at_cycle - phase0_cycle) / RoundCycles;
+    endfunction
+
+    function int phase_of(longint at_cycle);
+      if (!started || at_cycle < phase0_cycle) return -1;
+      return int'((at_cycle - phase0_cycle) % RoundCycles);
+    endfunction
+
+    function bit is_running_at(longint at_cycle);
+      return started && at_cycle >= phase0_cycle;
+    endfunction
+
+    // Reset state
+    function void reset_state();
+      ctrl = '0;
+      start_round_reg = 0;
+      deadline_shadow = 48;
+      deadline_active = 48;
+      deadline_write_cycle = -100;
+      link_timeout = 16;
+      for (int p = 0; p < NumPatches; p++) begin
+        patch_base_shadow[p] = 0;
+        patch_count_shadow[p] = 0;
+        patch_dist_shadow[p] = 3;
+        patch_enable_shadow[p] = 1'b0;
+        patch_base[p] = 0;
+        patch_count[p] = 0;
+        patch_dist[p] = 3;
+        patch_enable[p] = 1'b0;
+        patch_slots[p] = '0;
+        patch_queue[p].delete();
+        patches[p] = '{
+            kind: KindNone,
+            first: -1,
+            last: -1,
+            merged: 1'b0,
+            merge_context: 0,
+            merge_action: ActIdle,
+            basis: 0,
+            hold: -1,
+            release_cycle: Never
+        };
+        open_merge[p] = 1'b0;
+        frame[p] = PauliI;
+        xform[p] = XformIdentity;
+      end
+      patch_table_pending = 1'b0;
+      patch_write_cycle = -100;
+      instr_lo = '0;
+      instr_hi = '0;
+      for (int i = 0; i < NumSlots; i++) begin
+        map_shadow[i] = '0;
+        map_active[i] = '0;
+      end
+      for (int c = 0; c < NumContexts; c++) begin
+        context_slots[c] = '0;
+        contexts[c] = '{merge_open: 1'b0, free_round: -1, active_from: Never, active_to: -1};
+      end
+      swap_pending = 1'b0;
+      swap_conflict = 1'b0;
+      swap_conflict_counted = 1'b0;
+      swap_request_cycle = -100;
+      map_write_cycle = -100;
+      irq_status = '0;
+      irq_enable = '0;
+      irq_changed = cycle;
+      for (int i = 0; i < NumCounters; i++) begin
+        counters[i] = 0;
+        counter_changed[i] = cycle;
+      end
+      refuse_reason = 0;
+      refuse_changed = cycle;
+      log_overflow = 1'b0;
+      started = 1'b0;
+      armed_sync = 1'b0;
+      phase0_cycle = Never;
+      start_round = 0;
+      session = 0;
+      round_index = -1;
+      phase = -1;
+      running = 1'b0;
+      instrs.delete();
+      next_seq = 0;
+      ops.delete();
+      commit_jobs.delete();
+      for (int i = 0; i < NumIds; i++) begin
+        otab_in_flight[i] = 1'b0;
+        otab_committed[i] = 1'b0;
+        otab_outcome[i] = 1'b0;
+        otab_unreliable[i] = 1'b0;
+        otab_changed[i] = cycle;
+        otab_uncertain_until[i] = -1;
+        commit_cycle_of[i] = -1;
+      end
+      conds.delete();
+      frame_uncertain_until = -1;
+      issue_valid_seen = 1'b0;
+      rounds.delete();
+      mask_expect.delete();
+      event_expect.delete();
+      mask_done.delete();
+      event_done.delete();
+      log_q.delete();
+      log_uncertain_until = -1;
+    endfunction
+
+    // Counters and causes
+    function void count(int which);
+      if (counters[which] < 65535) counters[which]++;
+      counter_changed[which] = cycle;
+    endfunction
+
+    function void raise(int cause);
+      irq_status[cause] = 1'b1;
+      irq_changed = cycle;
+    endfunction
+
+    //------------------------------------------------------------------------
+    // One clock edge
+    //------------------------------------------------------------------------
+
+    function void step(input port_sample_t sample, input longint at_cycle);
+      cycle = at_cycle;
+      commits_this_cycle = 0;
+
+      // Reset and the first cycle after it
+      // Outputs are checked from the second cycle of reset on, because a
+      // synchronous reset acts at the edge that ends its first cycle.
+      if (sample.rst_n !== 1'b1) begin
+        if (in_reset) check_quiet_outputs(sample, "in reset");
+        else reset_state();
+        in_reset = 1'b1;
+        reset_release = Never;
+        return;
+      end
+      if (in_reset) begin
+        in_reset = 1'b0;
+        reset_release = cycle;
+        check_quiet_outputs(sample, "in the first cycle after reset");
+        return;
+      end
+      check_port_rules(sample);
+
+      // Cadence of this cycle
+      running = is_running_at(cycle);
+      if (running) begin
+        round_index = round_index_of(cycle);
+        phase = phase_of(cycle);
+      end
+
+      // Observations against the state at the start of the cycle
+      observe_apb_read(sample);
+      observe_mask(sample);
+      observe_events(sample);
+      observe_issue(sample);
+      check_irq(sample);
+
+      // Updates at the end of the cycle
+      run_commit_jobs();
+      step_conditionals();
+      apb_write(sample);
+      if (running && phase == 0) boundary();
+      if (running && phase == 1) check_skip();
+      if (running && phase == 47) check_mask_late();
+      if (running && phase >= 1 && phase <= 47 && sample.mask_tready === 1'b1)
+        if (rounds.exists(round_index + 1)) rounds[round_index+1].mask_ready_cycles++;
+      if (running && phase == deadline_active + 3) close_round();
+      take_beats(sample);
+      take_record(sample);
+      take_round_sync(sample);
+
+      // Forget instructions that left the queues
+      foreach (retired[i]) begin
+        if (instrs.exists(retired[i])) instrs.delete(retired[i]);
+        if (conds.exists(retired[i])) conds.delete(retired[i]);
+      end
+      retired.delete();
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Port rules
+    //------------------------------------------------------------------------
+
+    function void check_quiet_outputs(input port_sample_t sample, input string when);
+      if (sample.ro_tready !== '0) report($sformatf("ro_tready is %b %s", sample.ro_tready, when));
+      if (sample.cor_tready !== 1'b0)
+        report($sformatf("cor_tready is %b %s", sample.cor_tready, when));
+      if (sample.pready !== 1'b0) report($sformatf("pready is %b %s", sample.pready, when));
+      if (sample.mask_tvalid !== 1'b0) report($sformatf("mask_tvalid is high %s", when));
+      if (sample.iss_tvalid !== 1'b0) report($sformatf("iss_tvalid is high %s", when));
+      if (sample.ev_tvalid !== 1'b0) report($sformatf("ev_tvalid is high %s", when));
+      if (sample.east_tx_valid !== 1'b0 || sample.west_tx_valid !== 1'b0)
+        report($sformatf("a link tx_valid is high %s", when));
+      if (sample.pslverr !== 1'b0) report($sformatf("pslverr is high %s", when));
+      if (sample.irq !== 1'b0) report($sformatf("irq is high %s", when));
+    endfunction
+
+    function void check_port_rules(input port_sample_t sample);
+      if (sample.ro_tready !== '1)
+        report($sformatf("ro_tready is %b outside reset", sample.ro_tready));
+      if (sample.cor_tready !== 1'b1) report("cor_tready is low outside reset");
+      if (sample.psel === 1'b1 && sample.penable === 1'b1 && sample.pready !== 1'b1)
+        report("APB access took a wait state");
+      if ($isunknown({sample.mask_tvalid, sample.iss_tvalid, sample.ev_tvalid, sample.irq}))
+        report("a valid output or irq is unknown");
+      if (sample.east_tx_valid !== 1'b0 || sample.west_tx_valid !== 1'b0)
+        report("a link tx_valid is high although the link is not built");
+    endfunction
+
+    //------------------------------------------------------------------------
+    // APB reads
+    //------------------------------------------------------------------------
+
+    function bit address_listed(logic [11:0] address);
+      logic [11:0] a;
+      a = {address[11:2], 2'b00};
+      if (a <= RegCntLinkErr) return 1'b1;
+      if (a >= RegPatchRange && a < RegPatchRange + 12'h040) return 1'b1;
+      if (a >= RegOutcome && a < RegOutcome + 12'h400) return 1'b1;
+      if (a >= RegMap && a < RegMap + 12'h200) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void compare_read(string label, logic [31:0] seen, logic [31:0] expected,
+                               logic [31:0] care);
+      if (((seen ^ expected) & care) != 0 || $isunknown(seen & care))
+        report($sformatf(
+               "%s read %08h, expected %08h (bits %08h compared)", label, seen, expected, care));
+    endfunction
+
+    function void observe_apb_read(input port_sample_t sample);
+      logic [11:0] a;
+      logic [31:0] expected;
+      if (!(sample.psel === 1'b1 && sample.penable === 1'b1 && sample.pready === 1'b1)) return;
+      if (sample.pwrite === 1'b1) return;
+      a = {sample.paddr[11:2], 2'b00};
+      if (sample.pslverr !== !address_listed(a)) begin
+        report($sformatf("read of %03h gave pslverr %b", a, sample.pslverr));
+        return;
+      end
+      if (!address_listed(a)) return;
+
+      // Popping read of the log
+      if (a == RegLogData) begin
+        read_log(sample.prdata);
+        return;
+      end
+      if (!check_reads) return;
+
+      if (a == RegId) compare_read("ID", sample.prdata, 32'h4C53_0001, '1);
+      else if (a == RegCtrl)
+        compare_read("CTRL", sample.prdata, {16'h0, ctrl[15:8], 6'h0, ctrl[1], running},
+                     armed_sync ? 32'hFF02 : '1);
+      else if (a == RegStatus) begin
+        if (running) begin
+          expected = {6'h0, swap_pending, 1'b1, 2'b0, 6'(phase), 16'(round_number(round_index))};
+          compare_read("STATUS", sample.prdata, expected,
+                       cycle - swap_request_cycle < 3 ? 32'hFDFF_FFFF : 32'hFFFF_FFFF);
+        end else begin
+          compare_read("STATUS", sample.prdata, '0, 32'hFDC0_0000);
+        end
+      end else if (a == RegQueue) begin
+        if (cycle - refuse_changed > 2)
+          compare_read("QUEUE.REFUSE", sample.prdata, {13'h0, 3'(refuse_reason), 16'h0},
+                       32'h0007_0000);
+      end else if (a == RegFrame) begin
+        if (cycle > frame_uncertain_until) begin
+          expected = '0;
+          for (int p = 0; p < NumPatches; p++) begin
+            expected[p]   = frame[p][1];
+            expected[8+p] = frame[p][0];
+          end
+          compare_read("FRAME", sample.prdata, expected, '1);
+        end
+      end else if (a == RegXform) begin
+        if (cycle > frame_uncertain_until) begin
+          for (int p = 0; p < NumPatches; p++) expected[4*p+:4] = xform[p];
+          compare_read("XFORM", sample.prdata, expected, '1);
+        end
+      end else if (a == RegLogStatus) begin
+        if (cycle > log_uncertain_until + 2)
+          compare_read("LOG_STATUS", sample.prdata, {
+                       22'h0, log_overflow, log_level() == 0, 2'b0, 6'(log_level())}, 32'h33F);
+      end else if (a == RegIrqStatus) begin
+        if (cycle - irq_changed > 4)
+          compare_read("IRQ_STATUS", sample.prdata, {25'h0, irq_status}, 32'h7F);
+      end else if (a >= RegCntMaskLate && a <= RegCntLinkErr) begin
+        int which;
+        which = int'((a - RegCntMaskLate) >> 2);
+        if (cycle - counter_changed[which] > 4)
+          compare_read(counter_name(which), sample.prdata, 32'(counters[which]), '1);
+      end else if (a >= RegOutcome && a < RegOutcome + 12'h400) begin
+        int id;
+        id = int'((a - RegOutcome) >> 2);
+        if (cycle > otab_uncertain_until[id])
+          compare_read(
+              $sformatf("OUTCOME[%0d]", id), sample.prdata, {
+              28'h0, otab_unreliable[id], otab_outcome[id], otab_committed[id], otab_in_flight[id]},
+              otab_in_flight[id] ? 32'h1 : 32'hF);
+      end else if (a >= RegMap && a < RegMap + 12'h200) begin
+        int k;
+        k = int'((a - RegMap) >> 2);
+        for (int i = 0; i < 8; i++) expected[4*i+:4] = {1'b0, map_shadow[8*k+i][2:0]};
+        compare_read($sformatf("MAP[%0d]", k), sample.prdata, expected, '1);
+      end
+    endfunction
+
+    function string counter_name(int which);
+      string names[NumCounters] = '{
+          "CNT_MASK_LATE",
+          "CNT_BEAT_LATE",
+          "CNT_BEAT_DUP",
+          "CNT_BEAT_TAG",
+          "CNT_ROUND_LOST",
+          "CNT_DECODER_ERR",
+          "CNT_SYNC_ERR",
+          "CNT_PUSH_REFUSED",
+          "CNT_MAP_CONFLICT",
+          "CNT_LINK_ERR"
+      };
+      return names[which];
+    endfunction
+
+    // Entries visible to a read in this cycle
+    function int log_level();
+      int level;
+      level = 0;
+      foreach (log_q[i]) if (log_q[i].commit_cycle < cycle) level++;
+      return level;
+    endfunction
+
+    function void read_log(logic [31:0] data);
+      int found;
+      if ($isunknown(data)) begin
+        report($sformatf("LOG_DATA read %08h", data));
+        return;
+      end
+      if (!data[15]) begin
+        foreach (log_q[i])
+        if (log_q[i].exact && log_q[i].commit_cycle < cycle - 1)
+          report($sformatf(
+                 "LOG_DATA read empty, but ID %0d committed in cycle %0d",
+                 log_q[i].id,
+                 log_q[i].commit_cycle
+                 ));
+        if (data != 0) report($sformatf("LOG_DATA read %08h without the valid bit", data));
+        return;
+      end
+      found = -1;
+      foreach (log_q[i]) if (found < 0 && log_q[i].id == int'(data[7:0])) found = i;
+      if (found < 0) begin
+        report($sformatf("LOG_DATA gave ID %0d, which has no commit pending in the log", data[7:0]
+               ));
+        return;
+      end
+      for (int i = 0; i < found; i++)
+      if (log_q[i].exact && log_q[found].exact
+            && log_q[i].commit_cycle < log_q[found].commit_cycle - 1)
+        report($sformatf(
+               "LOG_DATA gave ID %0d before ID %0d, which committed earlier", data[7:0], log_q[i].id
+               ));
+      if (log_q[found].exact && log_q[found].commit_cycle >= cycle)
+        report($sformatf(
+               "LOG_DATA gave ID %0d before its commit in cycle %0d",
+               data[7:0],
+               log_q[found].commit_cycle
+               ));
+      if (data[8] !== log_q[found].outcome || data[9] !== log_q[found].unreliable
+          || int'(data[31:16]) != log_q[found].round || data[14:10] != 0)
+        report($sformatf(
+               "LOG_DATA %08h for ID %0d, expected outcome %0d unreliable %0d round %0d",
+               data,
+               data[7:0],
+               log_q[found].outcome,
+               log_q[found].unreliable,
+               log_q[found].round
+               ));
+      log_q.delete(found);
+    endfunction
+
+    //------------------------------------------------------------------------
+    // APB writes
+    //------------------------------------------------------------------------
+
+    function logic [31:0] with_strobes(logic [31:0] old_value, logic [31:0] data,
+                                       logic [3:0] strobes);
+      logic [31:0] result;
+      for (int b = 0; b < 4; b++) result[8*b+:8] = strobes[b] ? data[8*b+:8] : old_value[8*b+:8];
+      return result;
+    endfunction
+
+    function void apb_write(input port_sample_t sample);
+      logic [11:0] a;
+      logic [31:0] value;
+      bit error;
+      if (!(sample.psel === 1'b1 && sample.penable === 1'b1 && sample.pready === 1'b1)) return;
+      if (sample.pwrite !== 1'b1) return;
+      a = {sample.paddr[11:2], 2'b00};
+      error = 1'b0;
+
+      if (!address_listed(a)) error = 1'b1;
+      else if (a == RegId || a == RegStatus || a == RegQueue || a == RegFrame || a == RegXform
+               || a == RegLogData || (a >= RegOutcome && a < RegOutcome + 12'h400))
+        error = 1'b1;
+      else if (a == RegCtrl) begin
+        value = with_strobes(ctrl, sample.pwdata, sample.pstrb);
+        ctrl[15:8] = value[15:8];
+        ctrl[1] = value[1];
+        if (value[0] && sample.pstrb[0] && !started && !armed_sync) begin
+          if (value[1]) armed_sync = 1'b1;
+          else start_cadence(cycle + 1);
+        end
+      end else if (a == RegStartRound) begin
+        value = with_strobes(32'(start_round_reg), sample.pwdata, sample.pstrb);
+        start_round_reg = int'(value[15:0]);
+      end else if (a == RegDeadline) begin
+        value = with_strobes(32'(deadline_shadow), sample.pwdata, sample.pstrb);
+        if (value[5:0] < 1 || value[5:0] > 60) error = 1'b1;
+        else begin
+          deadline_shadow = int'(value[5:0]);
+          deadline_write_cycle = cycle;
+          if (!running) deadline_active = deadline_shadow;
+          else if (phase == 63 || phase == 0) note("DEADLINE written in phase 63 or 0");
+        end
+      end else if (a == RegLinkTimeout) begin
+        value = with_strobes(32'(link_timeout), sample.pwdata, sample.pstrb);
+        if (value[7:0] < 8) error = 1'b1;
+        else link_timeout = int'(value[7:0]);
+      end else if (a == RegInstrLo) begin
+        instr_lo = with_strobes(instr_lo, sample.pwdata, sample.pstrb);
+      end else if (a == RegInstrHi) begin
+        instr_hi = with_strobes(instr_hi, sample.pwdata, sample.pstrb);
+        error = !push({instr_hi, instr_lo});
+      end else if (a == RegMapCtrl) begin
+        if (sample.pwdata[0] && sample.pstrb[0]) request_swap();
+      end else if (a == RegLogStatus) begin
+        if (sample.pwdata[9] && sample.pstrb[1]) log_overflow = 1'b0;
+      end else if (a == RegIrqStatus) begin
+        if (sample.pstrb[0]) begin
+          irq_status  = irq_status & ~sample.pwdata[6:0];
+          irq_changed = cycle;
+        end
+      end else if (a == RegIrqEnable) begin
+        value = with_strobes({25'h0, irq_enable}, sample.pwdata, sample.pstrb);
+        irq_enable = value[6:0];
+        irq_changed = cycle;
+      end else if (a >= RegCntMaskLate && a <= RegCntLinkErr) begin
+        int which;
+        which = int'((a - RegCntMaskLate) >> 2);
+        counters[which] = 0;
+        counter_changed[which] = cycle;
+      end else if (a >= RegPatchRange && a < RegPatchRange + 12'h040) begin
+        int p;
+        p = int'((a - RegPatchRange) >> 3);
+        if (a[2] == 1'b0) begin
+          value = with_strobes(
+              {
+                5'h0, 11'(patch_count_shadow[p]), 6'h0, 10'(patch_base_shadow[p])
+              },
+              sample.pwdata,
+              sample.pstrb
+          );
+          if (int'(value[9:0]) + int'(value[26:16]) > NumSlots) error = 1'b1;
+          else begin
+            patch_base_shadow[p]  = int'(value[9:0]);
+            patch_count_shadow[p] = int'(value[26:16]);
+          end
+        end else begin
+          value = with_strobes(
+              {
+                23'h0, patch_enable_shadow[p], 4'h0, 4'(patch_dist_shadow[p])
+              },
+              sample.pwdata,
+              sample.pstrb
+          );
+          if (value[3:0] < 3) error = 1'b1;
+          else begin
+            patch_dist_shadow[p]   = int'(value[3:0]);
+            patch_enable_shadow[p] = value[8];
+          end
+        end
+        if (!error) begin
+          patch_table_pending = 1'b1;
+          patch_write_cycle   = cycle;
+          if (!running) apply_patch_table();
+          else if (phase == 63 || phase == 0) note("patch table written in phase 63 or 0");
+        end
+      end else if (a >= RegMap && a < RegMap + 12'h200) begin
+        int k;
+        logic [31:0] old_value;
+        k = int'((a - RegMap) >> 2);
+        for (int i = 0; i < 8; i++) old_value[4*i+:4] = map_shadow[8*k+i];
+        value = with_strobes(old_value, sample.pwdata, sample.pstrb);
+        for (int i = 0; i < 8; i++) map_shadow[8*k+i] = {1'b0, value[4*i+:3]};
+        map_write_cycle = cycle;
+      end
+
+      if (sample.pslverr !== error)
+        report($sformatf(
+               "write of %08h to %03h gave pslverr %b, expected %b",
+               sample.pwdata,
+               a,
+               sample.pslverr,
+               error
+               ));
+    endfunction
+
+    function void start_cadence(longint first_cycle);
+      started = 1'b1;
+      armed_sync = 1'b0;
+      phase0_cycle = first_cycle;
+      start_round = start_round_reg;
+      session = int'(ctrl[15:8]);
+      rounds[0] = empty_round();
+      rounds[0].planned = 1'b1;
+      $display("%s: cadence starts in cycle %0d at round %0d, session %0d", name, first_cycle,
+               start_round, session);
+    endfunction
+
+    function round_t empty_round();
+      round_t r;
+      r.planned = 1'b0;
+      r.actions = '0;
+      r.mask = '0;
+      r.expected = '0;
+      r.active = '0;
+      for (int c = 0; c < NumContexts; c++) begin
+        r.parity_id[c] = -1;
+        r.context_mask[c] = '0;
+      end
+      r.data = '0;
+      r.written = '0;
+      r.erased = '0;
+      r.lost = 1'b0;
+      r.skipped = 1'b0;
+      r.mask_ready_cycles = 0;
+      return r;
+    endfunction
+
+    function void apply_patch_table();
+      for (int p = 0; p < NumPatches; p++) begin
+        patch_base[p]   = patch_base_shadow[p];
+        patch_count[p]  = patch_count_shadow[p];
+        patch_dist[p]   = patch_dist_shadow[p];
+        patch_enable[p] = patch_enable_shadow[p];
+        patch_slots[p]  = slot_range(patch_base[p], patch_count[p]);
+      end
+      patch_table_pending = 1'b0;
+    endfunction
+
+    function void request_swap();
+      swap_pending = 1'b1;
+      swap_conflict = 1'b0;
+      swap_conflict_counted = 1'b0;
+      swap_request_cycle = cycle;
+      if (!running) begin
+        copy_map();
+        swap_request_cycle = cycle + 8;
+      end
+    endfunction
+
+    function void copy_map();
+      for (int i = 0; i < NumSlots; i++) map_active[i] = map_shadow[i];
+      for (int c = 0; c < NumContexts; c++) context_slots[c] = '0;
+      for (int i = 0; i < NumSlots; i++)
+      if (map_active[i][2]) context_slots[map_active[i][1:0]][i] = 1'b1;
+      swap_pending = 1'b0;
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Instruction push
+    //------------------------------------------------------------------------
+
+    function int queued_instructions();
+      int seen[int];
+      for (int p = 0; p < NumPatches; p++)
+      for (int i = 0; i < patch_queue[p].size(); i++) seen[patch_queue[p][i]] = 1;
+      return seen.size();
+    endfunction
+
+    function int pending_conditionals();
+      int n;
+      n = 0;
+      foreach (conds[s]) if (!conds[s].done) n++;
+      return n;
+    endfunction
+
+    function int push_check(logic [63:0] word);
+      int opcode, a, b, target, role;
+      opcode = int'(word[63:60]);
+      a = int'(word[59:57]);
+      b = int'(word[56:54]);
+      target = int'(word[43:41]);
+      role = int'(word[38:37]);
+
+      // Bad field
+      if (opcode > OpCond) return RefuseBadField;
+      if (opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit) begin
+        if (a == b) return RefuseBadField;
+        if (target != a && target != b) return RefuseBadField;
+      end
+      if (opcode == OpMeasure && target != a) return RefuseBadField;
+      if (opcode == OpIdle && word[15:0] == 0) return RefuseBadField;
+      if (opcode == OpCond && !word[32] && word[31:28] == 0) return RefuseBadField;
+
+      // Not built
+      if ((opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit) && role != 0)
+        return RefuseNotBuilt;
+
+      // Sequence
+      if (opcode == OpMergeZz || opcode == OpMergeXx) begin
+        if (open_merge[a] || open_merge[b]) return RefuseSequence;
+      end else if (opcode == OpSplit) begin
+        if (!open_merge[a]) return RefuseSequence;
+        if (open_merge_context[a] != int'(word[53:52])) return RefuseSequence;
+        if (!((open_merge_a[a] == a && open_merge_b[a] == b)
+              || (open_merge_a[a] == b && open_merge_b[a] == a)))
+          return RefuseSequence;
+      end else if (open_merge[a]) return RefuseSequence;
+
+      // Resources
+      if (queued_instructions() >= QueueDepth) return RefuseQueueFull;
+      if (opcode == OpCond && pending_conditionals() >= NumConds) return RefuseCondsFull;
+      if (opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit
+          || opcode == OpMeasure) begin
+        int id;
+        id = int'(word[51:44]);
+        if (otab_in_flight[id] || commit_cycle_of[id] == cycle) return RefuseIdBusy;
+      end
+      if (opcode == OpCond) begin
+        int condition;
+        condition = int'(word[35:33]);
+        if (condition_awaits(
+                condition, 0
+            ) && !otab_in_flight[int'(word[51:44])] && !otab_committed[int'(word[51:44])])
+          return RefuseIdUnknown;
+        if (condition_awaits(
+                condition, 1
+            ) && !otab_in_flight[int'(word[43:36])] && !otab_committed[int'(word[43:36])])
+          return RefuseIdUnknown;
+      end
+      return 0;
+    endfunction
+
+    // Returns 1 when the push is accepted
+    function bit push(logic [63:0] word);
+      int reason;
+      instr_t instr;
+      reason = push_check(word);
+      if (reason != 0) begin
+        refuse_reason  = reason;
+        refuse_changed = cycle;
+        count(CntPushRefused);
+        raise(IrqQueue);
+        return 1'b0;
+      end
+
+      instr.seq = next_seq++;
+      instr.word = word;
+      instr.opcode = int'(word[63:60]);
+      instr.patch_a = int'(word[59:57]);
+      instr.patch_b = int'(word[56:54]);
+      instr.ctx = int'(word[53:52]);
+      instr.id = int'(word[51:44]);
+      instr.target = int'(word[43:41]);
+      instr.pauli = word[40:39];
+      instr.basis = int'(word[33]);
+      instr.count = int'(word[15:0]);
+      instr.push_cycle = cycle;
+      if (!running) instr.eligible_round = 0;
+      else begin
+        instr.eligible_round = round_index + 1;
+        if (phase < 8 || phase > 55) begin
+          note($sformatf(
+               "instruction pushed in phase %0d, decision round taken as the later one", phase));
+          if (phase > 55) instr.eligible_round = round_index + 2;
+        end
+      end
+      instrs[instr.seq] = instr;
+
+      case (instr.opcode)
+        OpMergeZz, OpMergeXx: begin
+          open_merge[instr.patch_a] = 1'b1;
+          open_merge[instr.patch_b] = 1'b1;
+          open_merge_a[instr.patch_a] = instr.patch_a;
+          open_merge_b[instr.patch_a] = instr.patch_b;
+          open_merge_context[instr.patch_a] = instr.ctx;
+          open_merge_a[instr.patch_b] = instr.patch_a;
+          open_merge_b[instr.patch_b] = instr.patch_b;
+          open_merge_context[instr.patch_b] = instr.ctx;
+        end
+        OpSplit: begin
+          open_merge[instr.patch_a] = 1'b0;
+          open_merge[instr.patch_b] = 1'b0;
+        end
+        default: ;
+      endcase
+      if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit, OpMeasure}) begin
+        otab_in_flight[instr.id] = 1'b1;
+        otab_changed[instr.id]   = cycle;
+      end
+      if (instr.opcode == OpCond) add_conditional(instr);
+
+      patch_queue[instr.patch_a].push_back(instr.seq);
+      if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit})
+        patch_queue[instr.patch_b].push_back(instr.seq);
+      return 1'b1;
+    endfunction
+
+    function void add_conditional(instr_t instr);
+      cond_t c;
+      logic [63:0] word;
+      word = instr.word;
+      c.seq = instr.seq;
+      c.patch = instr.patch_a;
+      c.id0 = int'(word[51:44]);
+      c.id1 = int'(word[43:36]);
+      c.condition = int'(word[35:33]);
+      c.pauli_kind = word[32];
+      c.gate = int'(word[31:28]);
+      c.pauli = word[29:28];
+      c.tag = int'(word[7:0]);
+      c.need0 = condition_awaits(c.condition, 0);
+      c.need1 = condition_awaits(c.condition, 1);
+      c.known0 = 1'b0;
+      c.known1 = 1'b0;
+      c.outcome0 = 1'b0;
+      c.outcome1 = 1'b0;
+      c.unreliable0 = 1'b0;
+      c.unreliable1 = 1'b0;
+      if (c.need0 && !otab_in_flight[c.id0] && otab_committed[c.id0]) begin
+        c.known0 = 1'b1;
+        c.outcome0 = otab_outcome[c.id0];
+        c.unreliable0 = otab_unreliable[c.id0];
+      end
+      if (c.need1 && !otab_in_flight[c.id1] && otab_committed[c.id1]) begin
+        c.known1 = 1'b1;
+        c.outcome1 = otab_outcome[c.id1];
+        c.unreliable1 = otab_unreliable[c.id1];
+      end
+      c.armed = 1'b0;
+      c.arm_cycle = Never;
+      c.t0 = XformIdentity;
+      c.decided = 1'b0;
+      c.decide_cycle = Never;
+      c.taken = 1'b0;
+      c.issued = 1'b0;
+      c.issue_cycle = Never;
+      c.done = 1'b0;
+      c.push_cycle = cycle;
+      conds[c.seq] = c;
+      try_decide(c.seq);
+    endfunction
+
+    function void try_decide(int seq);
+      if (conds[seq].decided) return;
+      if (conds[seq].need0 && !conds[seq].known0) return;
+      if (conds[seq].need1 && !conds[seq].known1) return;
+      conds[seq].decided = 1'b1;
+      conds[seq].decide_cycle = cycle;
+      conds[seq].taken =
+          condition_taken(conds[seq].condition, conds[seq].outcome0, conds[seq].outcome1);
+      finish_if_ready(seq);
+    endfunction
+
+    // Pauli conditionals update the frame, not-taken ones release their patch
+    function void finish_if_ready(int seq);
+      int p;
+      if (!conds[seq].armed || !conds[seq].decided || conds[seq].done) return;
+      p = conds[seq].patch;
+      if (conds[seq].pauli_kind) begin
+        if (conds[seq].taken) begin
+          apply_pauli(p, conds[seq].pauli, conds[seq].t0);
+          frame_uncertain_until = cycle + 4;
+        end
+        conds[seq].done = 1'b1;
+        retired.push_back(seq);
+      end else if (!conds[seq].taken) begin
+        patches[p].release_cycle = cycle + 1;
+        conds[seq].done = 1'b1;
+      end
+    endfunction
+
+    function void apply_pauli(int p, logic [1:0] pauli, logic [3:0] t0);
+      frame[p] = frame[p] ^ pauli_times(pauli_times(pauli, xform_inverse(t0)), xform[p]);
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Conditionals at the heads of the patch queues
+    //------------------------------------------------------------------------
+
+    function bit patch_has_operation(int p);
+      if (patches[p].merged) return 1'b1;
+      if (!running) return 1'b0;
+      return patches[p].last >= round_index;
+    endfunction
+
+    function void step_conditionals();
+      for (int p = 0; p < NumPatches; p++) begin
+
+        // Release a held patch
+        if (patches[p].hold >= 0 && patches[p].release_cycle <= cycle) begin
+          if (patch_queue[p].size() > 0 && patch_queue[p][0] == patches[p].hold)
+            void'(patch_queue[p].pop_front());
+          retired.push_back(patches[p].hold);
+          patches[p].hold = -1;
+          patches[p].release_cycle = Never;
+        end
+
+        // Arm the conditionals that head the queue
+        while (patch_queue[p].size() > 0 && conds.exists(
+            patch_queue[p][0]
+        ) && patches[p].hold < 0) begin
+          int seq;
+          seq = patch_queue[p][0];
+          if (!patch_enable[p]) break;
+          if (conds[seq].pauli_kind) begin
+            conds[seq].armed = 1'b1;
+            conds[seq].arm_cycle = cycle;
+            conds[seq].t0 = xform[p];
+            void'(patch_queue[p].pop_front());
+            finish_if_ready(seq);
+          end else begin
+            if (patch_has_operation(p)) break;
+            conds[seq].armed = 1'b1;
+            conds[seq].arm_cycle = cycle;
+            conds[seq].t0 = xform[p];
+            trace($sformatf("conditional tag %0d armed on patch %0d", conds[seq].tag, p));
+            patches[p].hold = seq;
+            patches[p].release_cycle = Never;
+            finish_if_ready(seq);
+            break;
+          end
+        end
+      end
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Round boundary
+    //------------------------------------------------------------------------
+
+    function bit was_retired(int seq);
+      foreach (retired[i]) if (retired[i] == seq) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit context_open(int c);
+      return contexts[c].merge_open || round_index < contexts[c].free_round;
+    endfunction
+
+    function void boundary();
+      longint k;
+      k = round_index;
+      if (!rounds.exists(k)) rounds[k] = empty_round();
+
+      // Shadowed configuration
+      if (deadline_write_cycle < cycle - 1) deadline_active = deadline_shadow;
+      if (patch_table_pending && patch_write_cycle < cycle - 1) begin
+        if (mask_busy_now()) note("patch table held back one round by a mask frame in flight");
+        else apply_patch_table();
+      end
+
+      // Map swap
+      if (swap_pending) try_swap();
+
+      // Lost round when the event frame three rounds back is still open
+      if (k >= 3 && (!event_done.exists(k - 3) || event_done[k-3] >= cycle))
+        mark_lost(k - 1, $sformatf(
+                  "the event frame of round %0d was still open", round_number(k - 3)));
+
+      decide(k);
+
+      // Drop old rounds
+      if (rounds.exists(k - 8)) rounds.delete(k - 8);
+      if (mask_done.exists(k - 8)) mask_done.delete(k - 8);
+      if (event_done.exists(k - 8)) event_done.delete(k - 8);
+    endfunction
+
+    // A frame of this round or an earlier one still in flight
+    function bit mask_busy_now();
+      return mask_expect.size() > 0 && mask_expect[0].round <= round_index;
+    endfunction
+
+    function void try_swap();
+      bit conflict;
+      if (mask_busy_now()) return;
+      if (map_write_cycle >= cycle - 8) note("map written in the 8 cycles before a swap boundary");
+      conflict = 1'b0;
+      for (int i = 0; i < NumSlots; i++) begin
+        if (map_shadow[i] != map_active[i]) begin
+          if (map_active[i][2] && context_open(int'(map_active[i][1:0]))) conflict = 1'b1;
+          if (map_shadow[i][2] && context_open(int'(map_shadow[i][1:0]))) conflict = 1'b1;
+        end
+      end
+      if (conflict) begin
+        swap_conflict = 1'b1;
+        if (!swap_conflict_counted) begin
+          swap_conflict_counted = 1'b1;
+          count(CntMapConflict);
+          raise(IrqMapConflict);
+        end
+        return;
+      end
+      copy_map();
+    endfunction
+
+    function void mark_lost(longint k, string why);
+      if (!rounds.exists(k)) rounds[k] = empty_round();
+      if (rounds[k].lost) return;
+      rounds[k].lost = 1'b1;
+      rounds_lost++;
+      count(CntRoundLost);
+      raise(IrqLate);
+      if (!allow_lost) report($sformatf("round %0d is lost because %s", round_number(k), why));
+      else note($sformatf("round %0d is lost because %s", round_number(k), why));
+    endfunction
+
+    function bit patch_free(int p, longint k);
+      if (!patch_enable[p]) return 1'b0;
+      if (patches[p].hold >= 0) return 1'b0;
+      if (patches[p].merged) return 1'b0;
+      return patches[p].last <= k;
+    endfunction
+
+    function bit heads_all(int seq);
+      instr_t instr;
+      instr = instrs[seq];
+      if (patch_queue[instr.patch_a].size() == 0 || patch_queue[instr.patch_a][0] != seq)
+        return 1'b0;
+      if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit})
+        if (patch_queue[instr.patch_b].size() == 0 || patch_queue[instr.patch_b][0] != seq)
+          return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit requests(int seq, longint k);
+      instr_t instr;
+      instr = instrs[seq];
+      if (conds.exists(seq)) return 1'b0;
+      if (instr.eligible_round > k) return 1'b0;
+      if (!heads_all(seq)) return 1'b0;
+      case (instr.opcode)
+        OpMergeZz, OpMergeXx: return patch_free(instr.patch_a, k) && patch_free(instr.patch_b, k);
+        OpSplit: begin
+          for (int i = 0; i < 2; i++) begin
+            int p;
+            p = i == 0 ? instr.patch_a : instr.patch_b;
+            if (!patch_enable[p] || !patches[p].merged) return 1'b0;
+            if (patches[p].merge_context != instr.ctx) return 1'b0;
+            if (patches[p].last > k) return 1'b0;
+          end
+          return 1'b1;
+        end
+        default: return patch_free(instr.patch_a, k);
+      endcase
+    endfunction
+
+    function int allocated_entries();
+      return ops.size() + commits_this_cycle;
+    endfunction
+
+    function void decide(longint k);
+      longint n;
+      int free_entries;
+      bit context_taken[NumContexts];
+      int candidates[$];
+      n = k + 1;
+      free_entries = NumEntries - allocated_entries();
+      for (int c = 0; c < NumContexts; c++) context_taken[c] = 1'b0;
+
+      // Requests, oldest first
+      for (int p = 0; p < NumPatches; p++)
+      if (patch_queue[p].size() > 0) begin
+        int seq;
+        bit listed;
+        seq = patch_queue[p][0];
+        listed = 1'b0;
+        foreach (candidates[i]) if (candidates[i] == seq) listed = 1'b1;
+        if (!listed && requests(seq, k)) candidates.push_back(seq);
+      end
+      candidates.sort();
+
+      // Grants
+      foreach (candidates[i]) begin
+        instr_t instr;
+        instr = instrs[candidates[i]];
+        case (instr.opcode)
+          OpMergeZz, OpMergeXx, OpMeasure: begin
+            if (free_entries > 0 && !context_open(instr.ctx) && !context_taken[instr.ctx]) begin
+              free_entries--;
+              context_taken[instr.ctx] = 1'b1;
+              if (instr.opcode == OpMeasure) grant_measure(instr, n);
+              else grant_merge(instr, n);
+            end
+          end
+          OpSplit: begin
+            if (free_entries > 0) begin
+              free_entries--;
+              grant_split(instr, n);
+            end
+          end
+          OpRotate: grant_rotate(instr, n);
+          default:  grant_wait(instr, n);
+        endcase
+        trace($sformatf("request %016h %s", instr.word, was_retired(instr.seq) ? "granted" : "waits"
+              ));
+      end
+
+      plan_round(n);
+    endfunction
+
+    function void new_op(instr_t instr, int kind, longint first, longint last);
+      op_t op;
+      op.id = instr.id;
+      op.kind = kind;
+      op.ctx = instr.ctx;
+      op.target = instr.target;
+      op.pauli = instr.pauli;
+      op.t0 = xform[instr.target];
+      op.first_active = first;
+      op.last_active = last;
+      op.parity_round = first;
+      op.grant_cycle = cycle;
+      op.raw = 1'b0;
+      op.unreliable = 1'b0;
+      op.closed = 1'b0;
+      op.close_cycle = Never;
+      op.flip = 1'b0;
+      op.frame_x = 1'b0;
+      op.frame_z = 1'b0;
+      op.final_in = 1'b0;
+      op.final_cycle = Never;
+      op.commit_scheduled = 1'b0;
+      if (ops.exists(op.id))
+        report($sformatf("ID %0d granted while it holds a commit entry", op.id));
+      ops[op.id] = op;
+    endfunction
+
+    function void grant_merge(instr_t instr, longint n);
+      int d;
+      retired.push_back(instr.seq);
+      d = patch_dist[instr.patch_a] > patch_dist[instr.patch_b] ? patch_dist[instr.patch_a] :
+          patch_dist[instr.patch_b];
+      for (int i = 0; i < 2; i++) begin
+        int p;
+        p = i == 0 ? instr.patch_a : instr.patch_b;
+        patches[p].kind = KindMerge;
+        patches[p].first = n;
+        patches[p].last = n + d - 1;
+        patches[p].merged = 1'b1;
+        patches[p].merge_context = instr.ctx;
+        patches[p].merge_action = instr.opcode == OpMergeZz ? ActMergeZz : ActMergeXx;
+        void'(patch_queue[p].pop_front());
+      end
+      contexts[instr.ctx].merge_open  = 1'b1;
+      contexts[instr.ctx].active_from = n;
+      contexts[instr.ctx].active_to   = Never;
+      new_op(instr, KindMerge, n, n + d - 1);
+    endfunction
+
+    function void grant_split(instr_t instr, longint n);
+      retired.push_back(instr.seq);
+      for (int i = 0; i < 2; i++) begin
+        int p;
+        p = i == 0 ? instr.patch_a : instr.patch_b;
+        patches[p].kind = KindSplit;
+        patches[p].first = n;
+        patches[p].last = n;
+        patches[p].merged = 1'b0;
+        void'(patch_queue[p].pop_front());
+      end
+      contexts[instr.ctx].merge_open = 1'b0;
+      contexts[instr.ctx].active_to  = n;
+      contexts[instr.ctx].free_round = n + 2;
+      new_op(instr, KindSplit, n, n);
+    endfunction
+
+    function void grant_measure(instr_t instr, longint n);
+      int p;
+      retired.push_back(instr.seq);
+      p = instr.patch_a;
+      patches[p].kind = KindMeasure;
+      patches[p].first = n;
+      patches[p].last = n;
+      patches[p].basis = instr.basis;
+      void'(patch_queue[p].pop_front());
+      contexts[instr.ctx].active_from = n;
+      contexts[instr.ctx].active_to   = n;
+      contexts[instr.ctx].free_round  = n + 2;
+      new_op(instr, KindMeasure, n, n);
+    endfunction
+
+    function void grant_rotate(instr_t instr, longint n);
+      int p;
+      retired.push_back(instr.seq);
+      p = instr.patch_a;
+      patches[p].kind = KindRotate;
+      patches[p].first = n;
+      patches[p].last = n + patch_dist[p] - 1;
+      void'(patch_queue[p].pop_front());
+      frame[p] = pauli_times(frame[p], XformH);
+      xform[p] = xform_times(xform[p], XformH);
+    endfunction
+
+    function void grant_wait(instr_t instr, longint n);
+      int p;
+      retired.push_back(instr.seq);
+      p = instr.patch_a;
+      patches[p].kind = KindWait;
+      patches[p].first = n;
+      patches[p].last = n + instr.count - 1;
+      void'(patch_queue[p].pop_front());
+    endfunction
+
+    function int action_of(int p, longint n);
+      if (!patch_enable[p]) return ActOff;
+      if (patches[p].kind != KindNone && patches[p].first <= n && n <= patches[p].last) begin
+        case (patches[p].kind)
+          KindMerge: return patches[p].merge_action;
+          KindSplit: return ActSplit;
+          KindMeasure: return patches[p].basis ? ActMeasureX : ActMeasureZ;
+          KindRotate: return ActRotate;
+          default: return ActIdle;
+        endcase
+      end
+      if (patches[p].merged) return patches[p].merge_action;
+      return ActIdle;
+    endfunction
+
+    function void plan_round(longint n);
+      round_t r;
+      frame_expect_t frame_expect;
+      r = empty_round();
+      r.planned = 1'b1;
+      for (int p = 0; p < NumPatches; p++) begin
+        int action;
+        action = action_of(p, n);
+        r.actions[4*p+:4] = 4'(action);
+        if (action != ActOff && action != ActMeasureZ && action != ActMeasureX)
+          r.mask |= patch_slots[p];
+      end
+      for (int c = 0; c < NumContexts; c++) begin
+        r.context_mask[c] = context_slots[c];
+        if (contexts[c].active_from <= n && n <= contexts[c].active_to) begin
+          r.active[c] = 1'b1;
+          r.mask |= context_slots[c];
+        end
+      end
+      foreach (ops[id]) if (ops[id].parity_round == n) r.parity_id[ops[id].ctx] = id;
+      r.expected = slot_words(r.mask);
+      if (rounds.exists(n)) begin
+        r.lost = rounds[n].lost;
+        r.skipped = rounds[n].skipped;
+      end
+      rounds[n] = r;
+      trace($sformatf(
+            "plan of round %0d: actions %08h, active %b, %0d words expected",
+            round_number(
+                n
+            ),
+            r.actions,
+            r.active,
+            $countones(
+                r.expected
+            )
+            ));
+
+      // Expected mask frame
+      frame_expect.round = n;
+      frame_expect.count = MaskBeats;
+      frame_expect.next = 0;
+      frame_expect.earliest = cycle + 1;
+      frame_expect.beats[0] = {16'h0, r.actions, 16'(round_number(n))};
+      for (int b = 0; b < 16; b++) frame_expect.beats[b+1] = r.mask[64*b+:64];
+      frame_expect.beats[17] = '0;
+      mask_expect.push_back(frame_expect);
+    endfunction
+
+    // Plan of a round for the stimulus
+    function void plan_of(input longint index, output round_plan_t plan);
+      plan.planned = rounds.exists(index) && rounds[index].planned;
+      if (!plan.planned) begin
+        plan.lost = 1'b0;
+        plan.expected = '0;
+        plan.mask = '0;
+        plan.active = '0;
+        for (int c = 0; c < NumContexts; c++) begin
+          plan.parity_id[c] = -1;
+          plan.context_mask[c] = '0;
+        end
+        return;
+      end
+      plan.lost = rounds[index].lost;
+      plan.expected = rounds[index].expected;
+      plan.mask = rounds[index].mask;
+      plan.active = rounds[index].active;
+      for (int c = 0; c < NumContexts; c++) begin
+        plan.parity_id[c] = rounds[index].parity_id[c];
+        plan.context_mask[c] = rounds[index].context_mask[c];
+      end
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Mask frames
+    //------------------------------------------------------------------------
+
+    function void observe_mask(input port_sample_t sample);
+      if (sample.mask_tvalid !== 1'b1) return;
+      if (mask_expect.size() == 0) begin
+        report("mask_tvalid high with no frame due");
+        return;
+      end
+      if (mask_expect[0].next == 0 && cycle < mask_expect[0].earliest)
+        report($sformatf(
+               "mask frame of round %0d starts before phase 1", round_number(mask_expect[0].round)
+               ));
+      if (sample.mask_tready !== 1'b1) return;
+      begin
+        int b;
+        logic [63:0] expected;
+        b = mask_expect[0].next;
+        expected = mask_expect[0].beats[b];
+        if (sample.mask_tdata !== expected)
+          report($sformatf(
+                 "mask frame of round %0d beat %0d is %016h, expected %016h%s",
+                 round_number(
+                     mask_expect[0].round
+                 ),
+                 b,
+                 sample.mask_tdata,
+                 expected,
+                 b == 0 ? header_difference(
+                     sample.mask_tdata, expected
+                 ) : ""
+                 ));
+        if (sample.mask_tlast !== (b == MaskBeats - 1))
+          report($sformatf(
+                 "mask_tlast is %b on beat %0d of round %0d",
+                 sample.mask_tlast,
+                 b,
+                 round_number(
+                     mask_expect[0].round
+                 )
+                 ));
+        mask_expect[0].next++;
+        if (mask_expect[0].next == MaskBeats) begin
+          mask_done[mask_expect[0].round] = cycle;
+          mask_frames_checked++;
+          void'(mask_expect.pop_front());
+        end
+      end
+    endfunction
+
+    function string header_difference(logic [63:0] seen, logic [63:0] expected);
+      string text;
+      text = "";
+      if (seen[15:0] != expected[15:0])
+        text = {text, $sformatf(", round %0d not %0d", seen[15:0], expected[15:0])};
+      for (int p = 0; p < NumPatches; p++)
+      if (seen[16+4*p+:4] != expected[16+4*p+:4])
+        text = {
+          text, $sformatf(", patch %0d action %0d not %0d", p, seen[16+4*p+:4], expected[16+4*p+:4])
+        };
+      return text;
+    endfunction
+
+    // Frame of this round still open at phase 1 skips the next one
+    function void check_skip();
+      longint k;
+      k = round_index;
+      if (k < 1 || mask_done.exists(k)) return;
+      if (rounds.exists(k) && rounds[k].skipped) return;
+      masks_skipped++;
+      count(CntMaskLate);
+      raise(IrqLate);
+      if (!allow_late)
+        report(
+            $sformatf(
+            "mask frame of round %0d still open at phase 1, so the next is skipped", round_number(k)
+            ));
+      for (int i = 0; i < mask_expect.size(); i++)
+      if (mask_expect[i].round == k + 1) begin
+        mask_expect.delete(i);
+        break;
+      end
+      if (!rounds.exists(k + 1)) rounds[k+1] = empty_round();
+      rounds[k+1].skipped = 1'b1;
+      mark_lost(k + 1, "its mask frame was skipped");
+    endfunction
+
+    function void check_mask_late();
+      longint n;
+      n = round_index + 1;
+      if (mask_done.exists(n)) return;
+      foreach (mask_expect[i])
+      if (mask_expect[i].round == n) begin
+        masks_late++;
+        count(CntMaskLate);
+        raise(IrqLate);
+        if (!allow_late)
+          report($sformatf(
+                 "mask frame of round %0d not accepted by phase 47 (%0d ready cycles)",
+                 round_number(
+                     n
+                 ),
+                 rounds[n].mask_ready_cycles
+                 ));
+      end
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Readout and round close
+    //------------------------------------------------------------------------
+
+    function void take_beats(input port_sample_t sample);
+      for (int lane = 0; lane < NumReadoutLanes; lane++) begin
+        logic [31:0] beat;
+        int tag, w;
+        if (!(sample.ro_tvalid[lane] === 1'b1 && sample.ro_tready[lane] === 1'b1)) continue;
+        beat = sample.ro_tdata[lane];
+        tag = int'(beat[31:24]);
+        w = int'(beat[21:16]);
+        if (!running || round_index < 1) begin
+          count(CntBeatTag);
+          continue;
+        end
+        if (tag == (round_number(round_index - 1) & 255)) begin
+          if (phase >= deadline_active) begin
+            count(CntBeatLate);
+            raise(IrqLate);
+          end else if (rounds[round_index-1].lost) begin
+            count(CntBeatTag);
+          end else if (rounds[round_index-1].written[w]) begin
+            count(CntBeatDup);
+          end else begin
+            rounds[round_index-1].written[w] = 1'b1;
+            rounds[round_index-1].data[16*w+:16] = beat[15:0];
+          end
+        end else if (round_index >= 2 && tag == (round_number(
+                round_index - 2
+            ) & 255) && phase < deadline_active) begin
+          count(CntBeatLate);
+          raise(IrqLate);
+        end else begin
+          count(CntBeatTag);
+        end
+      end
+    endfunction
+
+    function void close_round();
+      longint m;
+      round_t r;
+      frame_expect_t frame_expect;
+      logic [NumSlots-1:0] previous;
+      logic [63:0] header;
+      m = round_index - 1;
+      if (m < 0) return;
+      if (!rounds.exists(m)) rounds[m] = empty_round();
+      r = rounds[m];
+      r.erased = r.lost ? r.expected : (r.expected & ~r.written);
+      rounds[m].erased = r.erased;
+
+      // Parities, erasures and the end of active rounds
+      foreach (ops[id]) begin
+        if (ops[id].first_active <= m && m <= ops[id].last_active) begin
+          if ((r.erased & slot_words(r.context_mask[ops[id].ctx])) != 0) ops[id].unreliable = 1'b1;
+          if (m == ops[id].parity_round) ops[id].raw = ^(r.data & r.context_mask[ops[id].ctx]);
+          if (m == ops[id].last_active) begin
+            ops[id].closed = 1'b1;
+            ops[id].close_cycle = cycle;
+            if (ops[id].final_in && !ops[id].commit_scheduled) schedule_commit(id, cycle + 1, 1'b0);
+          end
+        end
+      end
+
+      // Expected event frame
+      previous = '0;
+      if (rounds.exists(m - 1) && !rounds[m-1].lost) previous = rounds[m-1].data;
+      header = '0;
+      header[15:0] = 16'(round_number(m));
+      header[16] = r.lost;
+      header[17] = |r.erased;
+      for (int c = 0; c < NumContexts; c++)
+      if (r.parity_id[c] >= 0) begin
+        header[20+c] = 1'b1;
+        header[24+8*c+:8] = 8'(r.parity_id[c]);
+      end
+      header[63:56] = 8'(session);
+      frame_expect.round = m;
+      frame_expect.count = EventBeats;
+      frame_expect.next = 0;
+      frame_expect.earliest = cycle + 1;
+      frame_expect.beats[0] = header;
+      frame_expect.beats[1] = r.erased;
+      for (int b = 0; b < 16; b++)
+      frame_expect.beats[b+2] = r.lost ? 64'h0 : (r.data[64*b+:64] ^ previous[64*b+:64]);
+      event_expect.push_back(frame_expect);
+    endfunction
+
+    function void observe_events(input port_sample_t sample);
+      if (sample.ev_tvalid !== 1'b1) return;
+      if (event_expect.size() == 0) begin
+        report("ev_tvalid high with no event frame due");
+        return;
+      end
+      if (event_expect[0].next == 0 && cycle < event_expect[0].earliest)
+        report(
+            $sformatf(
+            "event frame of round %0d starts before phase D+4", round_number(event_expect[0].round)
+            ));
+      if (sample.ev_tready !== 1'b1) return;
+      begin
+        int b;
+        logic [63:0] expected;
+        b = event_expect[0].next;
+        expected = event_expect[0].beats[b];
+        if (sample.ev_tdata !== expected)
+          report($sformatf(
+                 "event frame of round %0d beat %0d is %016h, expected %016h",
+                 round_number(
+                     event_expect[0].round
+                 ),
+                 b,
+                 sample.ev_tdata,
+                 expected
+                 ));
+        if (sample.ev_tlast !== (b == EventBeats - 1))
+          report($sformatf(
+                 "ev_tlast is %b on beat %0d of round %0d",
+                 sample.ev_tlast,
+                 b,
+                 round_number(
+                     event_expect[0].round
+                 )
+                 ));
+        event_expect[0].next++;
+        if (event_expect[0].next == EventBeats) begin
+          event_done[event_expect[0].round] = cycle;
+          event_frames_checked++;
+          void'(event_expect.pop_front());
+        end
+      end
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Correction records and commits
+    //------------------------------------------------------------------------
+
+    function void decoder_error(string why);
+      count(CntDecoderErr);
+      raise(IrqDecoder);
+    endfunction
+
+    function void take_record(input port_sample_t sample);
+      logic [31:0] record;
+      int id;
+      if (!(sample.cor_tvalid === 1'b1 && sample.cor_tready === 1'b1)) return;
+      record = sample.cor_tdata;
+      id = int'(record[7:0]);
+      if (int'(record[23:16]) != session || !started) begin
+        decoder_error("session");
+        return;
+      end
+      if (!ops.exists(id) || ops[id].grant_cycle >= cycle) begin
+        decoder_error("no entry");
+        return;
+      end
+      if (ops[id].final_in) begin
+        decoder_error("second final");
+        return;
+      end
+      trace($sformatf("record %08h", record));
+      ops[id].flip ^= record[9];
+      ops[id].frame_x ^= record[10];
+      ops[id].frame_z ^= record[11];
+      if (record[8]) begin
+        ops[id].final_in = 1'b1;
+        ops[id].final_cycle = cycle;
+        if (ops[id].closed) schedule_commit(id, cycle + 1, 1'b1);
+      end
+    endfunction
+
+    function void schedule_commit(int id, longint at_cycle, bit exact);
+      commit_job_t job;
+      job.id = id;
+      job.cycle = at_cycle;
+      job.exact = exact;
+      ops[id].commit_scheduled = 1'b1;
+      commit_jobs.push_back(job);
+    endfunction
+
+    // One commit per cycle; jobs that meet in a cycle lose their exact timing
+    function void run_commit_jobs();
+      int index;
+      index = -1;
+      foreach (commit_jobs[i]) if (index < 0 && commit_jobs[i].cycle <= cycle) index = i;
+      if (index < 0) return;
+      begin
+        commit_job_t job;
+        int others;
+        job = commit_jobs[index];
+        commit_jobs.delete(index);
+        others = 0;
+        foreach (commit_jobs[i]) if (commit_jobs[i].cycle <= cycle) others++;
+        if (others > 0) begin
+          job.exact = 1'b0;
+          foreach (commit_jobs[i]) commit_jobs[i].exact = 1'b0;
+        end
+        if (job.cycle < cycle) job.exact = 1'b0;
+        commit(job.id, job.exact);
+      end
+    endfunction
+
+    function void commit(int id, bit exact);
+      op_t op;
+      bit outcome;
+      logic [1:0] pauli;
+      log_entry_t entry;
+      op = ops[id];
+      outcome = op.raw ^ op.flip;
+      trace($sformatf(
+            "commit ID %0d outcome %0d (raw %0d, flip %0d) unreliable %0d%s",
+            id,
+            outcome,
+            op.raw,
+            op.flip,
+            op.unreliable,
+            exact ? "" : ", time not exact"
+            ));
+      ops.delete(id);
+      commits_this_cycle++;
+      total_commits++;
+
+      // Outcome table
+      otab_in_flight[id] = 1'b0;
+      otab_committed[id] = 1'b1;
+      otab_outcome[id] = outcome;
+      otab_unreliable[id] = op.unreliable;
+      otab_changed[id] = cycle;
+      commit_cycle_of[id] = cycle;
+      if (!exact) otab_uncertain_until[id] = cycle + 4;
+
+      // Log
+      entry.id = id;
+      entry.outcome = outcome;
+      entry.unreliable = op.unreliable;
+      entry.round = round_number(op.parity_round);
+      entry.commit_cycle = cycle;
+      entry.exact = exact;
+      if (log_q.size() >= LogDepth) begin
+        log_overflow = 1'b1;
+        raise(IrqLogOverflow);
+      end else log_q.push_back(entry);
+      if (!exact) log_uncertain_until = cycle + 4;
+
+      // Frame
+      pauli = {op.frame_x, op.frame_z};
+      if (outcome) pauli ^= op.pauli;
+      apply_pauli(op.target, pauli, op.t0);
+      if (!exact) frame_uncertain_until = cycle + 4;
+
+      // Conditionals
+      foreach (conds[s]) begin
+        if (conds[s].decided) continue;
+        if (conds[s].need0 && !conds[s].known0 && conds[s].id0 == id) begin
+          conds[s].known0 = 1'b1;
+          conds[s].outcome0 = outcome;
+          conds[s].unreliable0 = op.unreliable;
+        end
+        if (conds[s].need1 && !conds[s].known1 && conds[s].id1 == id) begin
+          conds[s].known1 = 1'b1;
+          conds[s].outcome1 = outcome;
+          conds[s].unreliable1 = op.unreliable;
+        end
+        try_decide(s);
+      end
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Issue port
+    //------------------------------------------------------------------------
+
+    function void observe_issue(input port_sample_t sample);
+      logic [31:0] beat;
+      int found;
+      if (sample.iss_tvalid !== 1'b1) return;
+      issue_busy.push_back(cycle);
+      if (issue_busy.size() > 64) void'(issue_busy.pop_front());
+      if (!issue_valid_seen) begin
+        issue_valid_seen  = 1'b1;
+        issue_valid_since = cycle;
+      end
+      if (sample.iss_tready !== 1'b1) return;
+      issue_valid_seen = 1'b0;
+      beat = sample.iss_tdata;
+      issues_seen++;
+
+      // Match the oldest waiting conditional with this tag
+      found = -1;
+      foreach (conds[s])
+      if (found < 0 && !conds[s].pauli_kind && !conds[s].issued && conds[s].tag == int'(beat[15:8])
+            && conds[s].decided && conds[s].taken && conds[s].armed)
+        found = s;
+      if (found < 0) begin
+        report($sformatf("issue beat %08h matches no armed, decided and taken conditional", beat));
+        return;
+      end
+      begin
+        cond_t c;
+        logic [31:0] expected;
+        longint ready_at;
+        c = conds[found];
+        expected = '0;
+        expected[2:0] = 3'(c.patch);
+        expected[7:4] = 4'(c.gate);
+        expected[15:8] = 8'(c.tag);
+        expected[16] = (c.need0 && c.unreliable0) || (c.need1 && c.unreliable1);
+        if (beat !== expected) report($sformatf("issue beat %08h, expected %08h", beat, expected));
+        if (c.arm_cycle > cycle || c.decide_cycle >= cycle)
+          report($sformatf("issue of tag %0d before it was armed and decided", c.tag));
+
+        // Oldest first among those that have long been waiting
+        foreach (conds[s])
+        if (s < found && !conds[s].pauli_kind && !conds[s].issued && conds[s].decided
+              && conds[s].taken && conds[s].armed
+              && (conds[s].decide_cycle > conds[s].arm_cycle ? conds[s].decide_cycle :
+                  conds[s].arm_cycle) + 3 < cycle)
+          report($sformatf("issue of tag %0d went ahead of the older tag %0d", c.tag, conds[s].tag
+                 ));
+
+        // Latency from the deciding commit, or from arming when that is later. Every
+        // cycle in which the port held an older beat adds one.
+        begin
+          int ahead;
+          int latency;
+          ready_at = c.decide_cycle > c.arm_cycle ? c.decide_cycle : c.arm_cycle;
+          ahead = 0;
+          foreach (issue_busy[i])
+          if (issue_busy[i] >= ready_at && issue_busy[i] < issue_valid_since) ahead++;
+          latency = int'(issue_valid_since - ready_at);
+          if (c.decide_cycle > c.arm_cycle && c.decide_cycle != c.push_cycle) begin
+            commit_latency_samples++;
+            if (latency - ahead > worst_commit_latency) worst_commit_latency = latency - ahead;
+            if (latency > 2 + ahead)
+              report($sformatf(
+                     "tag %0d valid %0d cycles after its deciding commit with %0d ahead",
+                     c.tag,
+                     latency,
+                     ahead
+                     ));
+          end else begin
+            arm_latency_samples++;
+            if (latency - ahead > worst_arm_latency) worst_arm_latency = latency - ahead;
+            if (latency > 3 + ahead)
+              report($sformatf(
+                     "tag %0d valid %0d cycles after arming with %0d ahead", c.tag, latency, ahead
+                     ));
+          end
+        end
+
+        trace($sformatf("issue %08h", beat));
+        conds[found].issued = 1'b1;
+        conds[found].issue_cycle = cycle;
+        conds[found].done = 1'b1;
+        patches[c.patch].release_cycle = cycle + 1;
+        if (c.gate == GateS || c.gate == GateSdg) begin
+          frame[c.patch] = pauli_times(frame[c.patch], XformS);
+          xform[c.patch] = xform_times(xform[c.patch], XformS);
+        end
+      end
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Sync pulse and interrupt line
+    //------------------------------------------------------------------------
+
+    function void take_round_sync(input port_sample_t sample);
+      if (sample.round_sync !== 1'b1) return;
+      if (running) begin
+        if (phase != 63) begin
+          count(CntSyncErr);
+          raise(IrqSync);
+        end
+      end else if (armed_sync) start_cadence(cycle + 1);
+    endfunction
+
+    function void check_irq(input port_sample_t sample);
+      bit expected;
+      if (cycle - irq_changed <= 4) return;
+      expected = |(irq_status & irq_enable);
+      if (sample.irq !== expected)
+        report($sformatf(
+               "irq is %b, expected %b (status %b, enable %b)",
+               sample.irq,
+               expected,
+               irq_status,
+               irq_enable
+               ));
+    endfunction
+
+    //------------------------------------------------------------------------
+    // End of test
+    //------------------------------------------------------------------------
+
+    // Work still owed by the block
+    function int operations_open();
+      return ops.size();
+    endfunction
+
+    function int conditionals_open();
+      int n;
+      n = 0;
+      foreach (conds[s]) if (!conds[s].done) n++;
+      return n;
+    endfunction
+
+    function void report_summary();
+      $display(
+          "%s: %0d mask frames and %0d event frames checked, %0d commits, %0d issues, %0d late, %0d skipped, %0d lost, %0d notes, %0d mismatches",
+          name, mask_frames_checked, event_frames_checked, total_commits, issues_seen, masks_late,
+          masks_skipped, rounds_lost, notes, errors);
+      if (commit_latency_samples > 0)
+        $display(
+            "%s: issue latency after the deciding commit at most %0d cycles over %0d issues",
+            name,
+            worst_commit_latency,
+            commit_latency_samples
+        );
+      if (arm_latency_samples > 0)
+        $display(
+            "%s: issue latency after arming at most %0d cycles over %0d issues",
+            name,
+            worst_arm_latency,
+            arm_latency_samples
+        );
+    endfunction
+
+  endclass
+
+endpackage

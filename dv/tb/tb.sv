@@ -1,0 +1,402 @@
+// Ferrite-LSC top-level testbench
+
+module tb;
+  import lsc_tb_pkg::*;
+  import lsc_model_pkg::*;
+
+  localparam int NumBlocks = 2;
+
+  // Clock and cycle count
+  logic   clk;
+  longint cycle;
+
+  initial clk = 1'b0;
+  always #7.8125 clk = !clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Resets and timebase
+  logic rst_n_a;
+  logic rst_n_b;
+  logic round_sync;
+
+  // Block ports, index 0 for dut_a and 1 for dut_b
+  logic [11:0] paddr[NumBlocks];
+  logic psel[NumBlocks];
+  logic penable[NumBlocks];
+  logic pwrite[NumBlocks];
+  logic [31:0] pwdata[NumBlocks];
+  logic [3:0] pstrb[NumBlocks];
+  logic [2:0] pprot[NumBlocks];
+  logic [31:0] prdata[NumBlocks];
+  logic pready[NumBlocks];
+  logic pslverr[NumBlocks];
+  logic irq[NumBlocks];
+  logic [NumReadoutLanes-1:0] ro_tvalid[NumBlocks];
+  logic [NumReadoutLanes-1:0] ro_tready[NumBlocks];
+  logic [NumReadoutLanes-1:0][31:0] ro_tdata[NumBlocks];
+  logic mask_tvalid[NumBlocks];
+  logic mask_tready[NumBlocks];
+  logic [63:0] mask_tdata[NumBlocks];
+  logic mask_tlast[NumBlocks];
+  logic iss_tvalid[NumBlocks];
+  logic iss_tready[NumBlocks];
+  logic [31:0] iss_tdata[NumBlocks];
+  logic ev_tvalid[NumBlocks];
+  logic ev_tready[NumBlocks];
+  logic [63:0] ev_tdata[NumBlocks];
+  logic ev_tlast[NumBlocks];
+  logic cor_tvalid[NumBlocks];
+  logic cor_tready[NumBlocks];
+  logic [31:0] cor_tdata[NumBlocks];
+  logic east_tx_valid[NumBlocks];
+  logic [31:0] east_tx_data[NumBlocks];
+  logic east_rx_valid[NumBlocks];
+  logic [31:0] east_rx_data[NumBlocks];
+  logic west_tx_valid[NumBlocks];
+  logic [31:0] west_tx_data[NumBlocks];
+  logic west_rx_valid[NumBlocks];
+  logic [31:0] west_rx_data[NumBlocks];
+
+  // Neighbor links are not built, so the receive sides stay low. A neighbor
+  // model drives them here once the link exists.
+  for (genvar side = 0; side < NumBlocks; side++) begin : g_link_tie
+    assign east_rx_valid[side] = 1'b0;
+    assign east_rx_data[side]  = '0;
+    assign west_rx_valid[side] = 1'b0;
+    assign west_rx_data[side]  = '0;
+  end
+
+  // Blocks
+  lsc_top dut_a (
+      .clk          (clk),
+      .rst_n        (rst_n_a),
+      .round_sync   (round_sync),
+      .paddr        (paddr[0]),
+      .psel         (psel[0]),
+      .penable      (penable[0]),
+      .pwrite       (pwrite[0]),
+      .pwdata       (pwdata[0]),
+      .pstrb        (pstrb[0]),
+      .pprot        (pprot[0]),
+      .prdata       (prdata[0]),
+      .pready       (pready[0]),
+      .pslverr      (pslverr[0]),
+      .irq          (irq[0]),
+      .ro_tvalid    (ro_tvalid[0]),
+      .ro_tready    (ro_tready[0]),
+      .ro_tdata     (ro_tdata[0]),
+      .mask_tvalid  (mask_tvalid[0]),
+      .mask_tready  (mask_tready[0]),
+      .mask_tdata   (mask_tdata[0]),
+      .mask_tlast   (mask_tlast[0]),
+      .iss_tvalid   (iss_tvalid[0]),
+      .iss_tready   (iss_tready[0]),
+      .iss_tdata    (iss_tdata[0]),
+      .ev_tvalid    (ev_tvalid[0]),
+      .ev_tready    (ev_tready[0]),
+      .ev_tdata     (ev_tdata[0]),
+      .ev_tlast     (ev_tlast[0]),
+      .cor_tvalid   (cor_tvalid[0]),
+      .cor_tready   (cor_tready[0]),
+      .cor_tdata    (cor_tdata[0]),
+      .east_tx_valid(east_tx_valid[0]),
+      .east_tx_data (east_tx_data[0]),
+      .east_rx_valid(east_rx_valid[0]),
+      .east_rx_data (east_rx_data[0]),
+      .west_tx_valid(west_tx_valid[0]),
+      .west_tx_data (west_tx_data[0]),
+      .west_rx_valid(west_rx_valid[0]),
+      .west_rx_data (west_rx_data[0])
+  );
+
+  lsc_top dut_b (
+      .clk          (clk),
+      .rst_n        (rst_n_b),
+      .round_sync   (round_sync),
+      .paddr        (paddr[1]),
+      .psel         (psel[1]),
+      .penable      (penable[1]),
+      .pwrite       (pwrite[1]),
+      .pwdata       (pwdata[1]),
+      .pstrb        (pstrb[1]),
+      .pprot        (pprot[1]),
+      .prdata       (prdata[1]),
+      .pready       (pready[1]),
+      .pslverr      (pslverr[1]),
+      .irq          (irq[1]),
+      .ro_tvalid    (ro_tvalid[1]),
+      .ro_tready    (ro_tready[1]),
+      .ro_tdata     (ro_tdata[1]),
+      .mask_tvalid  (mask_tvalid[1]),
+      .mask_tready  (mask_tready[1]),
+      .mask_tdata   (mask_tdata[1]),
+      .mask_tlast   (mask_tlast[1]),
+      .iss_tvalid   (iss_tvalid[1]),
+      .iss_tready   (iss_tready[1]),
+      .iss_tdata    (iss_tdata[1]),
+      .ev_tvalid    (ev_tvalid[1]),
+      .ev_tready    (ev_tready[1]),
+      .ev_tdata     (ev_tdata[1]),
+      .ev_tlast     (ev_tlast[1]),
+      .cor_tvalid   (cor_tvalid[1]),
+      .cor_tready   (cor_tready[1]),
+      .cor_tdata    (cor_tdata[1]),
+      .east_tx_valid(east_tx_valid[1]),
+      .east_tx_data (east_tx_data[1]),
+      .east_rx_valid(east_rx_valid[1]),
+      .east_rx_data (east_rx_data[1]),
+      .west_tx_valid(west_tx_valid[1]),
+      .west_tx_data (west_tx_data[1]),
+      .west_rx_valid(west_rx_valid[1]),
+      .west_rx_data (west_rx_data[1])
+  );
+
+  // Bus-functional models
+  lsc_timebase timebase (
+      .clk       (clk),
+      .round_sync(round_sync)
+  );
+
+  lsc_apb_bfm apb_a (
+      .clk    (clk),
+      .paddr  (paddr[0]),
+      .psel   (psel[0]),
+      .penable(penable[0]),
+      .pwrite (pwrite[0]),
+      .pwdata (pwdata[0]),
+      .pstrb  (pstrb[0]),
+      .pprot  (pprot[0]),
+      .prdata (prdata[0]),
+      .pready (pready[0]),
+      .pslverr(pslverr[0])
+  );
+
+  lsc_apb_bfm apb_b (
+      .clk    (clk),
+      .paddr  (paddr[1]),
+      .psel   (psel[1]),
+      .penable(penable[1]),
+      .pwrite (pwrite[1]),
+      .pwdata (pwdata[1]),
+      .pstrb  (pstrb[1]),
+      .pprot  (pprot[1]),
+      .prdata (prdata[1]),
+      .pready (pready[1]),
+      .pslverr(pslverr[1])
+  );
+
+  lsc_lane_bfm lanes_a (
+      .clk   (clk),
+      .cycle (cycle),
+      .tvalid(ro_tvalid[0]),
+      .tready(ro_tready[0]),
+      .tdata (ro_tdata[0])
+  );
+
+  lsc_lane_bfm lanes_b (
+      .clk   (clk),
+      .cycle (cycle),
+      .tvalid(ro_tvalid[1]),
+      .tready(ro_tready[1]),
+      .tdata (ro_tdata[1])
+  );
+
+  lsc_seq_bfm seq_a (
+      .clk        (clk),
+      .cycle      (cycle),
+      .mask_tvalid(mask_tvalid[0]),
+      .mask_tready(mask_tready[0]),
+      .mask_tdata (mask_tdata[0]),
+      .mask_tlast (mask_tlast[0]),
+      .iss_tvalid (iss_tvalid[0]),
+      .iss_tready (iss_tready[0]),
+      .iss_tdata  (iss_tdata[0])
+  );
+
+  lsc_seq_bfm seq_b (
+      .clk        (clk),
+      .cycle      (cycle),
+      .mask_tvalid(mask_tvalid[1]),
+      .mask_tready(mask_tready[1]),
+      .mask_tdata (mask_tdata[1]),
+      .mask_tlast (mask_tlast[1]),
+      .iss_tvalid (iss_tvalid[1]),
+      .iss_tready (iss_tready[1]),
+      .iss_tdata  (iss_tdata[1])
+  );
+
+  lsc_dec_bfm dec_a (
+      .clk       (clk),
+      .cycle     (cycle),
+      .ev_tvalid (ev_tvalid[0]),
+      .ev_tready (ev_tready[0]),
+      .ev_tdata  (ev_tdata[0]),
+      .ev_tlast  (ev_tlast[0]),
+      .cor_tvalid(cor_tvalid[0]),
+      .cor_tready(cor_tready[0]),
+      .cor_tdata (cor_tdata[0])
+  );
+
+  lsc_dec_bfm dec_b (
+      .clk       (clk),
+      .cycle     (cycle),
+      .ev_tvalid (ev_tvalid[1]),
+      .ev_tready (ev_tready[1]),
+      .ev_tdata  (ev_tdata[1]),
+      .ev_tlast  (ev_tlast[1]),
+      .cor_tvalid(cor_tvalid[1]),
+      .cor_tready(cor_tready[1]),
+      .cor_tdata (cor_tdata[1])
+  );
+
+  // Reference models, one per block
+  lsc_model model[NumBlocks];
+
+  function automatic port_sample_t sample_of(int side);
+    port_sample_t sample;
+    sample.rst_n = side == 0 ? rst_n_a : rst_n_b;
+    sample.round_sync = round_sync;
+    sample.paddr = paddr[side];
+    sample.psel = psel[side];
+    sample.penable = penable[side];
+    sample.pwrite = pwrite[side];
+    sample.pwdata = pwdata[side];
+    sample.pstrb = pstrb[side];
+    sample.prdata = prdata[side];
+    sample.pready = pready[side];
+    sample.pslverr = pslverr[side];
+    sample.irq = irq[side];
+    sample.ro_tvalid = ro_tvalid[side];
+    sample.ro_tready = ro_tready[side];
+    for (int lane = 0; lane < NumReadoutLanes; lane++) sample.ro_tdata[lane] = ro_tdata[side][lane];
+    sample.mask_tvalid = mask_tvalid[side];
+    sample.mask_tready = mask_tready[side];
+    sample.mask_tlast = mask_tlast[side];
+    sample.mask_tdata = mask_tdata[side];
+    sample.iss_tvalid = iss_tvalid[side];
+    sample.iss_tready = iss_tready[side];
+    sample.iss_tdata = iss_tdata[side];
+    sample.ev_tvalid = ev_tvalid[side];
+    sample.ev_tready = ev_tready[side];
+    sample.ev_tlast = ev_tlast[side];
+    sample.ev_tdata = ev_tdata[side];
+    sample.cor_tvalid = cor_tvalid[side];
+    sample.cor_tready = cor_tready[side];
+    sample.cor_tdata = cor_tdata[side];
+    sample.east_tx_valid = east_tx_valid[side];
+    sample.west_tx_valid = west_tx_valid[side];
+    return sample;
+  endfunction
+
+  // Feed the models every edge
+  always @(posedge clk) begin
+    for (int side = 0; side < NumBlocks; side++)
+    if (model[side] != null) model[side].step(sample_of(side), cycle);
+  end
+
+  //--------------------------------------------------------------------------
+  // Test control
+  //--------------------------------------------------------------------------
+
+  string test_name;
+  int seed;
+  longint max_cycles;
+  int tb_errors;
+  bit finishing;
+
+  task automatic fail(input string message);
+    tb_errors++;
+    $error("%s: %s", test_name, message);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_a(input int cycles);
+    @(negedge clk);
+    rst_n_a = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n_a = 1'b1;
+  endtask
+
+  task automatic reset_b(input int cycles);
+    @(negedge clk);
+    rst_n_b = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n_b = 1'b1;
+  endtask
+
+  task automatic reset_side(input int side, input int cycles);
+    if (side == 0) reset_a(cycles);
+    else reset_b(cycles);
+  endtask
+
+  function automatic int simulator_errors();
+`ifdef VERILATOR
+    return $c32("Verilated::threadContextp()->errorCount()");
+`else
+    return 0;
+`endif
+  endfunction
+
+  task automatic end_test();
+    int mismatches;
+    if (finishing) return;
+    finishing = 1'b1;
+    for (int side = 0; side < NumBlocks; side++) model[side].report_summary();
+    mismatches = tb_errors + model[0].errors + model[1].errors;
+    $display("%s: %0d cycles, %0d testbench errors, %0d model mismatches", test_name, cycle,
+             tb_errors, model[0].errors + model[1].errors);
+    if (mismatches == 0 && simulator_errors() == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s", test_name);
+    $finish;
+  endtask
+
+  // Cycle watchdog
+  initial begin
+    wait (max_cycles > 0);
+    wait (cycle >= max_cycles);
+    fail($sformatf("watchdog: no end after %0d cycles", max_cycles));
+    end_test();
+  end
+
+  `include "tb_stimulus.svh"
+  `include "flow_tests.svh"
+  `include "regs_tests.svh"
+
+  initial begin
+    bit found;
+`ifdef VERILATOR
+    // Keep running after a mismatch so that the test reports every one of them
+    $c("Verilated::threadContextp()->errorLimit(1000000);");
+`endif
+    model[0] = new("dut_a");
+    model[1] = new("dut_b");
+    rst_n_a  = 1'b0;
+    rst_n_b  = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "merge_zz";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    max_cycles = 400_000;
+    if ($test$plusargs("verbose")) begin
+      model[0].verbose = 1'b1;
+      model[1].verbose = 1'b1;
+    end
+    init_stimulus();
+    $display("%s: seed %0d", test_name, seed);
+
+    // Leave reset together
+    repeat (8) @(negedge clk);
+    rst_n_a = 1'b1;
+    rst_n_b = 1'b1;
+    repeat (2) @(negedge clk);
+
+    run_flow_test(test_name, found);
+    if (!found) run_regs_test(test_name, found);
+    if (!found) fail($sformatf("no test is called %s", test_name));
+    end_test();
+  end
+
+endmodule
