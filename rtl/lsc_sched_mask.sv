@@ -36,10 +36,9 @@ module lsc_sched_mask
   localparam int unsigned OffsetW = $clog2(BeatSlots + 1);
   localparam int unsigned BufDepth = 3;
 
-  typedef struct packed {
-    logic        last;
-    logic [63:0] data;
-  } mask_beat_t;
+  localparam int unsigned SentW = $clog2(MaskFrameBeats);
+
+  typedef logic [63:0] mask_beat_t;
 
   // Frame in progress and its captured inputs
   logic                        frame_active;
@@ -51,7 +50,6 @@ module lsc_sched_mask
 
   // Patch bits of the beat asked last cycle, joined with the map bits now
   logic                        asked_valid;
-  logic                        asked_last;
   logic       [          63:0] asked_bits;
   logic       [          63:0] patch_bits;
 
@@ -59,6 +57,7 @@ module lsc_sched_mask
   mask_beat_t                  buf_beat      [BufDepth];
   logic       [  BufDepth-1:0] buf_valid;
 
+  logic       [     SentW-1:0] beats_sent;
   logic                        frame_start;
   logic                        frame_skip;
   logic                        last_accept;
@@ -69,8 +68,7 @@ module lsc_sched_mask
   mask_beat_t                  header;
 
   assign mask_tvalid = buf_valid[0];
-  assign mask_tdata  = buf_beat[0].data;
-  assign mask_tlast  = buf_beat[0].last;
+  assign mask_tdata  = buf_beat[0];
   assign frame_busy  = frame_active;
 
   // Start or skip a frame
@@ -84,11 +82,10 @@ module lsc_sched_mask
 
   // Build the header
   always_comb begin
-    header.last = 1'b0;
-    header.data = '0;
-    header.data[RoundW-1:0] = round + 1'b1;
+    header = '0;
+    header[RoundW-1:0] = round + 1'b1;
     for (int p = 0; p < NumPatches; p++) begin
-      header.data[RoundW+ActionW*p+:ActionW] = action_next[p];
+      header[RoundW+ActionW*p+:ActionW] = action_next[p];
     end
   end
 
@@ -139,7 +136,6 @@ module lsc_sched_mask
       frame_ctx <= '0;
       skip_next <= 1'b0;
       asked_valid <= 1'b0;
-      asked_last <= 1'b0;
       asked_bits <= '0;
       sched_late <= 1'b0;
       sched_skip <= 1'b0;
@@ -162,7 +158,6 @@ module lsc_sched_mask
         skip_next <= frame_skip;
       end
       asked_valid <= beat_req;
-      asked_last  <= beat_idx == BeatW'(MaskBeats - 1);
       asked_bits  <= patch_bits;
       sched_late  <= 1'b0;
       if (phase == phase_t'(MaskLastPhase) && frame_open && !late_flagged) begin
@@ -173,14 +168,24 @@ module lsc_sched_mask
     end
   end
 
+  // Count the beats of the frame on the stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_sent <= '0;
+      mask_tlast <= 1'b0;
+    end else if (beat_pop) begin
+      beats_sent <= mask_tlast ? '0 : beats_sent + 1'b1;
+      mask_tlast <= !mask_tlast && beats_sent == SentW'(MaskFrameBeats - 2);
+    end
+  end
+
   // Select the buffer input
   always_comb begin
     buf_push = frame_start || asked_valid;
     if (frame_start) begin
       push_beat = header;
     end else begin
-      push_beat.last = asked_last;
-      push_beat.data = asked_bits | beat_bits;
+      push_beat = asked_bits | beat_bits;
     end
   end
 
