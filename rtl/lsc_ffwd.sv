@@ -251,12 +251,12 @@ module lsc_ffwd
     end
   end
 
-  // Issue port register
-  // Drop the port in the first reset cycle too, before the register clears
+  // Drop the issue port in the first reset cycle too, before its register clears
   assign iss_tvalid = beat_valid_q && rst_n;
   assign port_load = !beat_valid_q || iss_tready;
   assign port_transfer = iss_tvalid && iss_tready;
 
+  // Load the issue register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;

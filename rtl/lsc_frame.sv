@@ -33,7 +33,8 @@ module lsc_frame
       next_pauli = {fx_q[p], fz_q[p]} ^ update;
       next_xform = xform_q[p];
 
-      // Apply the gates after the updates
+      // Apply the gates after the updates. S and H never meet on one patch,
+      // because a patch stays held until the cycle after its S issues.
       if (frame.s_valid && frame.s_patch == patch_t'(p)) begin
         next_pauli = pauli_apply(next_pauli, XformS);
         next_xform = xform_mul(next_xform, XformS);
