@@ -28,14 +28,20 @@ bit [3:0] regs_bus_strb[2];
 logic [31:0] regs_bus_rdata[2];
 bit regs_bus_err[2];
 longint regs_bus_cycle[2];
-int regs_bus_requests[2];
-int regs_bus_served[2];
+int regs_bus_requests_a;
+int regs_bus_requests_b;
+int regs_bus_served_a;
+int regs_bus_served_b;
 
 task automatic regs_bus_server(int inst);
   forever begin
     logic [31:0] rdata;
     logic err;
-    wait (regs_bus_requests[inst] != regs_bus_served[inst]);
+
+    // Wait on scalars, because Verilator does not wake a wait on an array
+    // element chosen by a task argument
+    if (inst == 0) wait (regs_bus_requests_a != regs_bus_served_a);
+    else wait (regs_bus_requests_b != regs_bus_served_b);
     if (inst == 0) begin
       if (regs_bus_write[inst])
         apb_a.write(regs_bus_addr[inst], regs_bus_wdata[inst], regs_bus_strb[inst], err);
@@ -50,7 +56,8 @@ task automatic regs_bus_server(int inst);
     regs_bus_cycle[inst] = cycle;
     regs_bus_rdata[inst] = rdata;
     regs_bus_err[inst]   = err === 1'b1;
-    regs_bus_served[inst]++;
+    if (inst == 0) regs_bus_served_a++;
+    else regs_bus_served_b++;
   end
 endtask
 
@@ -60,8 +67,13 @@ task automatic regs_bus(int inst, bit write, bit [11:0] addr, bit [31:0] wdata, 
   regs_bus_addr[inst]  = addr;
   regs_bus_wdata[inst] = wdata;
   regs_bus_strb[inst]  = strb;
-  regs_bus_requests[inst]++;
-  wait (regs_bus_served[inst] == regs_bus_requests[inst]);
+  if (inst == 0) begin
+    regs_bus_requests_a++;
+    wait (regs_bus_served_a == regs_bus_requests_a);
+  end else begin
+    regs_bus_requests_b++;
+    wait (regs_bus_served_b == regs_bus_requests_b);
+  end
   rdata = regs_bus_rdata[inst];
   err   = regs_bus_err[inst];
 endtask
