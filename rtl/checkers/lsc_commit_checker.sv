@@ -252,7 +252,7 @@ module lsc_commit_checker
       set_valid && commit_valid |-> set_id != commit_id);
 
   a_quiet_after_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !commit_valid && !decoder_error);
+  assert property (@(posedge clk) !rst_n |=> !commit_valid && !decoder_error);
 
 endmodule
 

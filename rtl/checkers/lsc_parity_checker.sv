@@ -222,9 +222,7 @@ module lsc_parity_checker
 
     // Quiet after reset
     a_quiet_after_reset :
-    assert property (@(posedge clk) $past(
-        !rst_n
-    ) |-> !par_valid[c] && !era_valid[c] && !end_valid[c] && !ctx_done[c]);
+    assert property (@(posedge clk) !rst_n |=> !par_valid[c] && !era_valid[c] && !end_valid[c] && !ctx_done[c]);
 
   end
 

@@ -39,14 +39,11 @@ module lsc_sched_checker
 
   // Beats of the frame on the stream
   logic [BeatCountW-1:0] beat_count;
-  logic                  reset_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_count <= '0;
-      reset_seen <= 1'b1;
     end else begin
-      reset_seen <= 1'b0;
       if (mask_tvalid && mask_tready) begin
         beat_count <= mask_tlast ? '0 : beat_count + 1'b1;
       end
@@ -55,7 +52,7 @@ module lsc_sched_checker
 
   // Mask stream quiet after a reset edge and in the cycle after reset
   a_mask_reset :
-  assert property (@(posedge clk) reset_seen === 1'b1 |-> !mask_tvalid);
+  assert property (@(posedge clk) !rst_n |=> !mask_tvalid);
 
   // Mask stream handshake
   a_mask_hold :
