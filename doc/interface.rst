@@ -185,7 +185,11 @@ two ways:
 * With ``CTRL.SYNC_EN`` clear, a write of 1 to ``CTRL.RUN``. The cycle after
   the access phase of that write is phase 0.
 * With ``CTRL.SYNC_EN`` set, a write of 1 to ``CTRL.RUN`` arms the start. The
-  cycle after the next cycle in which ``round_sync`` is high is phase 0.
+  cycle after the next cycle in which ``round_sync`` is high is phase 0. A
+  pulse in the cycle of the write itself does not count.
+
+A ``CTRL`` write that sets ``RUN`` also applies the ``SYNC_EN`` and
+``SESSION`` values of the same write.
 
 The first round is numbered ``START_ROUND``. Once running, the round number
 increments at every phase 0 and wraps from 65,535 to 0. The cadence stops only
@@ -236,7 +240,9 @@ Patches
 Each patch has a row in the patch table: a base slot, a slot count, a distance
 from 3 to 15, and an enable. The slots ``base`` to ``base + count - 1`` hold
 the patch's stabilizers. A disabled patch is off. It is left out of the mask,
-its action code is off, and its instructions wait until it is enabled.
+its action code is off, and its instructions wait until it is enabled. A
+patch that is disabled in the middle of an operation finishes the operation,
+but shows off and is left out of the mask from the next round.
 
 Each enabled patch is in one of the states below in every round. The state of
 round ``r+1`` is decided at phase 0 of round ``r``.
@@ -438,13 +444,14 @@ A push is refused for the first reason in this table that applies.
    * - 5, bad field
      - Opcode 7 to 15. A merge or split that names the same patch twice. A
        byproduct target that is not one of the patches of a merge, split or
-       measure. An idle count of 0. A non-Pauli gate code of 0.
+       measure. An idle count of 0. A non-Pauli gate code of 0. A condition
+       code of 7.
    * - 7, not built
      - A merge or split with a role other than local.
    * - 6, sequence
      - A merge naming a patch that has a pushed merge without its split. A
-       split that does not name the patches and context of the last pushed
-       merge on patch A, or whose patch A has no such merge. Any other
+       split that does not name the patches (in either order) and context of
+       the last pushed merge on patch A, or whose patch A has no such merge. Any other
        instruction on a patch that has a pushed merge without its split.
    * - 1, queue full
      - 64 instructions are queued and not yet started.
@@ -455,8 +462,9 @@ A push is refused for the first reason in this table that applies.
    * - 4, ID unknown
      - A conditional awaiting an ID that is neither in flight nor committed.
 
-An accepted merge, split or measure sets its operation ID in flight. A commit
-clears it. The ID can then be used again. A push and a commit of the same ID in
+An accepted merge, split or measure sets its operation ID in flight and clears
+its committed bit. The outcome and unreliable bits keep their last values until
+the commit. A commit clears in flight. The ID can then be used again. A push and a commit of the same ID in
 the same cycle see the ID still in flight, so the push is refused. A
 conditional pushed in the cycle in which one of its IDs commits sees the
 commit.
@@ -542,7 +550,8 @@ round starts. If it is not, it still completes, and the late-round cause is
 raised and counted in ``CNT_MASK_LATE``. If the frame of round ``r+1`` is still
 not complete at phase 1 of round ``r+1``, the frame of round ``r+2`` is
 skipped, and the late-round cause is raised and counted again. The decisions
-go on. A skipped round is treated as lost (see `Event stream`_).
+go on. A skipped round is treated as lost (see `Event stream`_). While a frame
+stays incomplete, every later boundary skips one more frame.
 
 Readout lanes
 =============
@@ -563,7 +572,8 @@ Each lane beat carries one 16-slot word.
    * - 15:0
      - results, slot ``16w + i`` in bit ``i``
 
-The readout of round ``r-1`` is accepted in round ``r``. A beat accepted in
+The readout of round ``r-1`` is accepted in round ``r``. In the first round of
+a run no readout window is open, so every beat is dropped as a wrong tag. A beat accepted in
 phase ``p`` of round ``r`` with tag ``t`` is handled as follows.
 
 .. list-table::
@@ -629,8 +639,12 @@ buffer of round ``r-2`` is reused. If it is not, round ``r+1`` is lost: its
 beats are dropped and counted in ``CNT_BEAT_TAG``, all of its expected words
 are erasures, and its event frame has the lost flag set and 16 zero event
 beats. A lost round raises late round and is counted in ``CNT_ROUND_LOST``. A
-round whose mask frame was skipped is lost in the same way, with every word
-erased.
+round whose mask frame was skipped is lost in the same way.
+
+Closed rounds wait for the decoder in a queue of 8. If the decoder stalls for
+longer, event frames still come one per round and in order, but a frame whose
+round did not fit in the queue has every word erased and no parity-round bits
+or operation IDs.
 
 Parity
 ======
@@ -638,7 +652,9 @@ Parity
 The raw parity of a context in a round is the XOR of the results of every slot
 whose map entry is valid and names that context, for the words written in that
 round. It is complete when every word that holds such a slot is written, or at
-phase ``D+3`` with the erased flag if any of those words is an erasure. The
+phase ``D+3`` with the erased flag if any of those words is an erasure. A
+context with no valid map entry has parity 0 and is complete early in the
+readout window. The
 parity of a context closes no later than 4 cycles after the edge that accepts
 the last seam beat of its round. This latency is measured inside the block by
 its checkers.
@@ -675,7 +691,7 @@ Each beat is one record.
      - ignored
 
 A record is accepted only while its operation has a commit entry, that is from
-the decision that grants it until it commits. The decoder may send any number
+phase 1 of the round in which it is granted until it commits. The decoder may send any number
 of records per operation, in any order across operations, and the last one
 must be final. The block drops a record, raises the decoder cause and counts it
 in ``CNT_DECODER_ERR`` when its session number differs from the running one,
@@ -739,7 +755,9 @@ decided, a taken Pauli conditional updates the frame and a not-taken one is
 dropped.
 
 A non-Pauli conditional is armed in the first cycle in which it heads its
-patch's queue and the patch has no operation in the current round. From then on
+patch's queue and the patch has no operation in the current round nor in the
+round already decided. A Pauli conditional is armed even while its patch is
+disabled. From then on
 the patch is held, idle in every round, until the conditional is decided and,
 if taken, issued. The patch is released in the cycle after the issue transfer
 or the not-taken decision, and it is free at the next phase 0.
@@ -965,7 +983,8 @@ complete with ``pslverr`` high and change nothing.
      - shadow map entries ``8k`` to ``8k+7``, entry ``8k+i`` in bits
        ``4i+3:4i`` as 1:0 context, 2 valid, 3 zero
 
-Counters are 16 bits, saturate at 65,535, and are cleared by any write.
+Counters are 16 bits, saturate at 65,535, and are cleared by any write. An
+event in the cycle of the write is still counted.
 
 Interrupts
 ----------
@@ -1008,7 +1027,8 @@ Outcome log
 Every commit appends an entry, in commit order. A read of ``LOG_DATA`` returns
 the oldest entry and removes it. A commit while the log is full drops the new
 entry, sets ``LOG_STATUS.OVERFLOW`` and raises the log-overflow cause. A read
-and a commit in the same cycle are both served.
+and a commit in the same cycle are both served, also when the log is full, and
+then no entry is dropped.
 
 Boundary map
 ------------
@@ -1023,4 +1043,5 @@ differ. A request that meets such a conflict stays pending, raises the
 map-conflict cause and counts once, and is retried at every later phase 0. A
 copy made at phase 0 of round ``r`` is used by the decisions of that phase and
 the mask of round ``r+1``. A map write in the 8 cycles before phase 0 may defer
-the copy to the next phase 0.
+the copy to the next phase 0, and a request made in a phase-0 cycle waits for
+the next boundary.

@@ -138,6 +138,7 @@ package lsc_pkg;
   localparam int unsigned InstrLinkTagLsb = 34;
   localparam int unsigned InstrBasisXBit = 33;
   localparam int unsigned InstrCountLsb = 0;
+  localparam int unsigned InstrCondCodeLsb = 33;
   localparam int unsigned InstrCondPauliBit = 32;
   localparam int unsigned InstrCondGateLsb = 28;
 

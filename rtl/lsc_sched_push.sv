@@ -79,6 +79,7 @@ module lsc_sched_push
     end
     if (is_cond) begin
       bad_field |= !entry.cond_pauli && gate == '0;
+      bad_field |= push_instr[InstrCondCodeLsb+:3] == 3'd7;
     end
     not_built = two && role != 2'(RoleLocal);
   end
