@@ -759,8 +759,11 @@ patch's queue and the patch has no operation in the current round nor in the
 round already decided. A Pauli conditional is armed even while its patch is
 disabled. From then on
 the patch is held, idle in every round, until the conditional is decided and,
-if taken, issued. The patch is released in the cycle after the issue transfer
-or the not-taken decision, and it is free at the next phase 0.
+if taken, issued. The conditional stays at the head of its queue while it
+holds the patch, so every instruction behind it waits, Pauli conditionals
+included. The patch is released in the cycle after the issue transfer or the
+not-taken decision, the conditional leaves the queue, and the patch is free at
+the next phase 0.
 
 An armed, decided, taken non-Pauli conditional waits for the issue port. The
 port sends one beat per cycle, always the oldest waiting conditional by push
