@@ -294,6 +294,9 @@ task automatic regs_push_refusal_test();
             "non-Pauli conditional with gate code 0");
   push_step(regs_with_role(instr_merge(OpMergeZz, 5, 5, 0, 1, 5, PauliX), 1), RefuseBadField,
             "owner merge naming one patch twice");
+  push_step(instr_cond_gate(5, 0, 0, 7, 3, 1), RefuseBadField, "conditional with condition 7");
+  push_step(instr_cond_pauli(5, 0, 0, 7, PauliX, 1), RefuseBadField,
+            "Pauli conditional with condition 7");
   push_run_plan(inst);
 
   // Not built
@@ -338,7 +341,7 @@ task automatic regs_push_refusal_test();
   push_step(instr_measure(0, 0, 2, 13, 0, PauliI), 0, "measure on patch 0 after the split");
   push_step(instr_merge(OpMergeXx, 1, 2, 1, 14, 2, PauliZ), 0,
             "merge XX of patches 1 and 2 after the split");
-  push_step(instr_split(1, 2, 1, 15, 1, PauliZ), 0, "split of patches 1 and 2");
+  push_step(instr_split(2, 1, 1, 15, 1, PauliZ), 0, "split of patches 1 and 2 named in reverse");
   push_run_plan(inst);
 
   // ID busy

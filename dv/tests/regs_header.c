@@ -5,6 +5,11 @@
 
 #include "../../sw/lsc_regs.h"
 
+/* Verilator builds this file as C++, so keep the exported names unmangled */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 struct header_register {
     const char *name;
     uint32_t offset;
@@ -450,3 +455,7 @@ int regs_header_instr_field(int index, unsigned int *shift, unsigned int *mask,
     *name = fields[index].name;
     return count;
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -73,6 +73,13 @@ task automatic regs_irq_test();
   regs_irq_expect_clear(inst, 32'(1 << IrqDecoder), "decoder cause");
   regs_irq_line(inst, 0, "decoder cause cleared");
 
+  // A cause that fires in the cycle of its clear stays set
+  regs_note("clears of the decoder cause beside dropped records");
+  foreach (regs_clear_offsets[k])
+    regs_clear_beside_record(inst, RegAddrIrqStatus, 32'(1 << IrqDecoder), 32'(1 << IrqDecoder),
+                             regs_clear_offsets[k], "decoder cause");
+  regs_set(inst, RegAddrCntDecoderErr, 0);
+
   // Run with one measure on context 1
   regs_note("starting the cadence with a measure on context 1");
   regs_patch(inst, 0, 0, 0, 3, 1);
@@ -230,19 +237,21 @@ typedef struct {
   int round_number;
 } regs_log_entry_t;
 
+function automatic bit [31:0] regs_log_word(regs_log_entry_t entry);
+  return {16'(entry.round_number), 1'b1, 5'b0, entry.unreliable, entry.outcome, 8'(entry.id)};
+endfunction
+
 task automatic regs_log_pop(int inst, regs_log_entry_t expected, string what);
-  bit [31:0] word = {
-    16'(expected.round_number), 1'b1, 5'b0, expected.unreliable, expected.outcome, 8'(expected.id)
-  };
-  regs_expect(inst, RegAddrLogData, word, 32'hFFFF_FFFF, what);
+  regs_expect(inst, RegAddrLogData, regs_log_word(expected), 32'hFFFF_FFFF, $sformatf(
+              "%s, id %0d", what, expected.id));
 endtask
 
 task automatic regs_log_test();
   int inst = 0;
-  int id;
-  int batch;
+  int id = 1;
   longint accepted;
   regs_log_entry_t committed[$];
+  regs_log_entry_t logged[$];
   int order[4];
   int ids[4][$];
   bit parity[4][$];
@@ -261,12 +270,11 @@ task automatic regs_log_test();
   regs_start(inst, 500, 8'h5A, 20);
 
   // Commit batches, each four measures granted at one boundary
-  id = 1;
-  for (batch = 0; batch < 14; batch++) begin
+  for (int batch = 0; batch < 14; batch++) begin
     longint parity_index;
     int tag;
     logic [15:0] results[NumWords];
-    logic [63:0] words = '0;
+    logic [63:0] words;
 
     // Push in phases 8 to 55, so that the next boundary grants the batch
     if (regs_phase(inst, cycle) > 20) regs_wait_phase(inst, regs_now_index(inst) + 1, 8);
@@ -275,8 +283,7 @@ task automatic regs_log_test();
       ids[patch].push_back(id);
       flips[patch].push_back($urandom_range(1, 0));
       parity[patch].push_back($urandom_range(1, 0));
-      regs_push(inst, instr_measure(patch, 0, patch, id, patch, PauliI), $sformatf("measure %0d", id
-                ));
+      regs_push(inst, instr_measure(patch, 0, patch, id, patch, PauliI), "batch measure");
       id++;
     end
     if (regs_phase(inst, cycle) > 55) regs_fail("batch push ran past phase 55");
@@ -284,6 +291,7 @@ task automatic regs_log_test();
     tag = regs_round_number(inst, parity_index) & 8'hFF;
 
     // Read out contexts 2 and 3, leave 0 and 1 erased
+    words = '0;
     foreach (results[w]) results[w] = '0;
     for (int patch = 2; patch < 4; patch++) begin
       int slot = 64 * patch + 5;
@@ -298,39 +306,62 @@ task automatic regs_log_test();
     regs_wait_phase(inst, parity_index + 1, 20 + 3 + 6);
     foreach (order[k]) order[k] = k;
     order.shuffle();
-    if (batch < 12) begin
-      foreach (order[k]) begin
-        int patch = order[k];
-        regs_log_entry_t entry;
-        regs_send_record(inst, correction(
-                         ids[patch][batch], 1'b1, flips[patch][batch], 1'b0, 1'b0, 8'h5A),
-                         accepted);
-        entry.id = ids[patch][batch];
-        entry.outcome = flips[patch][batch] ^ (patch >= 2 ? parity[patch][batch] : 1'b0);
-        entry.unreliable = patch < 2;
-        entry.round_number = regs_round_number(inst, parity_index);
-        committed.push_back(entry);
+    foreach (order[k]) begin
+      int patch = order[k];
+      regs_log_entry_t entry;
+      logic [31:0] record;
+      logic [31:0] popped;
+      bit bus_err;
+      longint pop_cycle;
+      int offset;
+
+      entry.id = ids[patch][batch];
+      entry.outcome = flips[patch][batch] ^ (patch >= 2 ? parity[patch][batch] : 1'b0);
+      entry.unreliable = patch < 2;
+      entry.round_number = regs_round_number(inst, parity_index);
+      record = correction(entry.id, 1'b1, flips[patch][batch], 1'b0, 1'b0, 8'h5A);
+      committed.push_back(entry);
+
+      // Pop in the cycle of a commit into a full log, then at other offsets
+      if ((batch == 8 && k == 0) || batch >= 12) begin
+        offset = batch == 8 ? 0 : k + 4 * (batch - 12) - 3;
+        regs_access_beside_record(inst, 0, RegAddrLogData, 0, record, offset - 1, popped, bus_err,
+                                  pop_cycle, accepted);
+        regs_note($sformatf(
+                  "commit of id %0d in cycle %0d, pop in cycle %0d, log of %0d",
+                  entry.id,
+                  accepted + 1,
+                  pop_cycle,
+                  logged.size()
+                  ));
+        if (bus_err || popped !== regs_log_word(logged[0]))
+          regs_fail($sformatf(
+                    "timed pop returned 0x%08h, expected 0x%08h", popped, regs_log_word(logged[0])
+                    ));
+        void'(logged.pop_front());
+        logged.push_back(entry);
+      end else begin
+        regs_send_record(inst, record, accepted);
+        if (logged.size() < LogDepth) logged.push_back(entry);
       end
       wait_cycles(4);
     end
 
     // Full log and overflow
     if (batch < 8) begin
-      regs_expect(inst, RegAddrLogStatus, 32'(4 * (batch + 1)), 32'hFFFF_FFFF, $sformatf(
-                  "LOG_STATUS after batch %0d", batch));
+      regs_expect(inst, RegAddrLogStatus, 32'(4 * (batch + 1)), 32'hFFFF_FFFF,
+                  "LOG_STATUS as the log fills");
     end else if (batch == 8) begin
       regs_note("the ninth batch overflows the log");
       regs_expect(inst, RegAddrLogStatus, 32'h0000_0220, 32'hFFFF_FFFF,
                   "LOG_STATUS after overflow");
       regs_expect(inst, RegAddrIrqStatus, 32'(1 << IrqLogOverflow), 32'hFFFF_FFFF,
                   "log overflow cause");
-      foreach (committed[k]) begin
-        bit [31:0] expected = {28'b0, committed[k].unreliable, committed[k].outcome, 2'b10};
-        regs_expect(inst, RegAddrOutcome + 12'(4 * committed[k].id), expected, 32'hFFFF_FFFF,
-                    $sformatf("OUTCOME[%0d]", committed[k].id));
-      end
-      for (int k = 0; k < LogDepth; k++)
-      regs_log_pop(inst, committed[k], $sformatf("log entry %0d", k));
+      foreach (committed[k])
+      regs_expect(inst, RegAddrOutcome + 12'(4 * committed[k].id), {
+                  28'b0, committed[k].unreliable, committed[k].outcome, 2'b10}, 32'hFFFF_FFFF,
+                  "OUTCOME after commit");
+      while (logged.size() > 0) regs_log_pop(inst, logged.pop_front(), "full log entry");
       regs_expect(inst, RegAddrLogData, 32'h0, 32'hFFFF_FFFF, "LOG_DATA when empty");
       regs_expect(inst, RegAddrLogStatus, 32'h0000_0300, 32'hFFFF_FFFF,
                   "LOG_STATUS empty with overflow");
@@ -338,67 +369,16 @@ task automatic regs_log_test();
       regs_expect(inst, RegAddrLogStatus, 32'h0000_0100, 32'hFFFF_FFFF,
                   "LOG_STATUS after clearing overflow");
       regs_set(inst, RegAddrIrqStatus, 32'(1 << IrqLogOverflow));
-      committed.delete();
     end else if (batch == 9) begin
       regs_expect(inst, RegAddrLogStatus, 32'd4, 32'hFFFF_FFFF, "LOG_STATUS after batch 9");
-      for (int k = 0; k < 2; k++) begin
-        regs_log_pop(inst, committed[0], "log entry popped before the same-cycle trials");
-        void'(committed.pop_front());
-      end
-    end
-
-    // Pop in the cycle of a commit, at several offsets
-    if (batch >= 12) begin
-      regs_note($sformatf("batch %0d, reads timed against commits", batch));
-      foreach (order[k]) begin
-        int patch = order[k];
-        int offset = k + 4 * (batch - 12) - 3;
-        longint read_cycle = cycle + 4;
-        longint record_cycle = read_cycle + 1 + offset;
-        regs_log_entry_t entry;
-        logic [31:0] popped;
-        bit bus_err;
-
-        entry.id = ids[patch][batch];
-        entry.outcome = flips[patch][batch] ^ (patch >= 2 ? parity[patch][batch] : 1'b0);
-        entry.unreliable = patch < 2;
-        entry.round_number = regs_round_number(inst, parity_index);
-        fork
-          begin
-            regs_wait_until(read_cycle);
-            regs_read(inst, RegAddrLogData, popped, bus_err);
-          end
-          begin
-            regs_wait_until(record_cycle - 1);
-            @(posedge clk);
-            regs_send_record(inst, correction(entry.id, 1'b1, flips[patch][batch], 1'b0, 1'b0, 8'h5A
-                             ), accepted);
-          end
-        join
-        regs_note($sformatf(
-                  "commit of id %0d at the edge after cycle %0d, pop in cycle %0d",
-                  entry.id,
-                  accepted + 1,
-                  regs_bus_cycle[inst]
-                  ));
-        committed.push_back(entry);
-        if (bus_err || popped !== {16'(committed[0].round_number), 1'b1, 5'b0,
-                                   committed[0].unreliable, committed[0].outcome,
-                                   8'(committed[0].id)})
-          regs_fail(
-              $sformatf(
-              "timed pop returned 0x%08h, expected the entry of id %0d", popped, committed[0].id));
-        void'(committed.pop_front());
-        wait_cycles(4);
-      end
+      for (int k = 0; k < 2; k++) regs_log_pop(inst, logged.pop_front(), "entry popped early");
     end
   end
 
   // Drain what is left
   regs_note("draining the log");
-  regs_expect(inst, RegAddrLogStatus, 32'(committed.size()), 32'hFFFF_FFFF,
-              "LOG_STATUS before drain");
-  foreach (committed[k]) regs_log_pop(inst, committed[k], $sformatf("remaining entry %0d", k));
+  regs_expect(inst, RegAddrLogStatus, 32'(logged.size()), 32'hFFFF_FFFF, "LOG_STATUS before drain");
+  while (logged.size() > 0) regs_log_pop(inst, logged.pop_front(), "remaining entry");
   regs_expect(inst, RegAddrLogStatus, 32'h0000_0100, 32'hFFFF_FFFF, "LOG_STATUS at the end");
   regs_expect(inst, RegAddrIrqStatus, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS at the end");
 endtask

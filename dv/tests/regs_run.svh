@@ -156,6 +156,9 @@ endfunction
 bit regs_traffic_on[2];
 int regs_traffic_erase_percent[2];
 int regs_traffic_flip_percent[2];
+bit regs_traffic_records_on[2] = '{1'b1, 1'b1};
+int regs_traffic_drop_round[2] = '{-1, -1};
+int regs_traffic_drop_word[2];
 
 // Answer each mask frame with the readout of its round
 task automatic regs_traffic_readout(int inst);
@@ -182,6 +185,8 @@ task automatic regs_traffic_readout(int inst);
     for (int quarter = 0; quarter < 4; quarter++)
     if (|beats[k][16*quarter+:16] && $urandom_range(99, 0) >= regs_traffic_erase_percent[inst])
       words[4*(k-1)+quarter] = 1'b1;
+    if (int'(beats[0][15:0]) == regs_traffic_drop_round[inst])
+      words[regs_traffic_drop_word[inst]] = 1'b0;
     foreach (results[w]) results[w] = 16'($urandom);
     index = regs_index_of_round(inst, int'(beats[0][15:0]));
     regs_wait_phase(inst, index + 1, 1);
@@ -200,7 +205,7 @@ task automatic regs_traffic_records(int inst);
     int frames;
     @(negedge clk);
     frames = inst == 0 ? dec_a.event_frames.size() : dec_b.event_frames.size();
-    if (!regs_traffic_on[inst]) begin
+    if (!regs_traffic_on[inst] || !regs_traffic_records_on[inst]) begin
       next_frame = frames;
       continue;
     end
@@ -235,3 +240,25 @@ function automatic string regs_quiet_violations(int inst);
   if (west_tx_valid[inst] !== 1'b0) seen = {seen, " west_tx_valid"};
   return seen;
 endfunction
+
+// Run a register access beside a correction record, with the record taken
+// offset cycles after the access phase, and return both cycles
+task automatic regs_access_beside_record(int inst, bit write, bit [11:0] addr, bit [31:0] wdata,
+                                         logic [31:0] record, int offset, output logic [31:0] rdata,
+                                         output bit err, output longint access_cycle,
+                                         output longint record_cycle);
+  longint start = cycle + 4;
+  fork
+    begin
+      regs_wait_until(start);
+      regs_bus(inst, write, addr, wdata, 4'hF, rdata, err);
+    end
+    begin
+      // The bus model sets up in the next cycle and ends the access one later
+      regs_wait_until(start + 1 + offset);
+      @(posedge clk);
+      regs_send_record(inst, record, record_cycle);
+    end
+  join
+  access_cycle = regs_bus_cycle[inst];
+endtask

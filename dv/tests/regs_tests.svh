@@ -251,6 +251,14 @@ endtask
 `include "regs_run.svh"
 `include "regs_basic.svh"
 `include "regs_irq.svh"
+`include "regs_reset.svh"
+`include "regs_flow.svh"
+
+// The header check needs its C file in the build, which also defines
+// REGS_HEADER_C
+`ifdef REGS_HEADER_C
+`include "regs_header.svh"
+`endif
 
 // Test dispatcher
 
@@ -311,6 +319,111 @@ task automatic run_regs_test(input string name, output bit found);
         regs_test_done = 1;
       end
     join_none
+    "reset_first_access":
+    fork
+      begin
+        reset_first_access_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "reset_apb_held":
+    fork
+      begin
+        reset_apb_held_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "reset_outputs":
+    fork
+      begin
+        reset_outputs_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "reset_mid_traffic":
+    fork
+      begin
+        reset_mid_traffic_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "reset_random_start":
+    fork
+      begin
+        reset_random_start_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "frame_s_gate":
+    fork
+      begin
+        frame_s_gate_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "ffwd_arm_timing":
+    fork
+      begin
+        ffwd_arm_timing_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "session_stale_record":
+    fork
+      begin
+        session_stale_record_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "regs_shadow":
+    fork
+      begin
+        regs_shadow_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "regs_map_window":
+    fork
+      begin
+        regs_map_window_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "regs_counters":
+    fork
+      begin
+        regs_counters_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "erasure_late_round":
+    fork
+      begin
+        erasure_late_round_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "push_at_commit":
+    fork
+      begin
+        push_at_commit_test();
+        regs_test_done = 1;
+      end
+    join_none
+    "regs_header":
+`ifdef REGS_HEADER_C
+    fork
+      begin
+        regs_header_test();
+        regs_test_done = 1;
+      end
+    join_none
+`else
+    begin
+      regs_fail("the build has no dv/tests/regs_header.c and no REGS_HEADER_C define");
+      regs_test_done = 1;
+    end
+`endif
     default: begin
       found = 0;
       regs_test_done = 1;

@@ -1,0 +1,231 @@
+=============
+Design review
+=============
+
+Before design work started, the architecture plan was reviewed by engineers
+who had no part in writing it. They worked concrete cases through the plan,
+such as operations that meet on the same state, full queues, and errors and
+resets in the middle of an operation, and they recomputed its budgets. Only
+faults that could be shown with a failing case were reported. Rows 1 to 19 are
+those findings. Rows 20 to 25 were found later by reading the plan against the
+specification, and they are handled the same way.
+
+Each row gives the failing case, its severity, how the design avoids it, and
+the test in ``dv/tests/tests.list`` that would fail without the fix. A fault is
+serious when it can corrupt an outcome, the frame or the round cadence, or
+hang the block, and minor otherwise. A test that currently fails is also
+listed, with its reason, in ``dv/tests/known_issues.list``.
+
+The cross-instance merge and the neighbor link are not built in this revision,
+and every push that names a cross-instance role is refused (checked by
+``regs_push_refusal``). Rows about them are marked not built yet. Their rule is
+recorded here and is settled in the link protocol specification before the
+link logic is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - A merge runs in rounds 11 to 13 and splits in round 14, and the mask of
+       round 15 still activates the seam. The mask took every open context,
+       and a context stays open until its last parity has closed.
+     - serious
+     - A context is active in the rounds whose mask holds its map entries and
+       open until its last parity closes. The mask and the parity round follow
+       active, while context reuse and the map swap check follow open.
+     - ``seam_after_split``
+   * - 2
+     - With two free commit entries, four merges at the heads of their queues
+       all start, or two merges that name context 0 both open it, because each
+       patch checked for a free entry on its own.
+     - serious
+     - One grant step at phase 0 ranks the requests by push age, grants each
+       context to one request at most, and grants no more merges, splits and
+       measures than the free entries counted at phase 0.
+     - ``grant_limits``
+   * - 3
+     - A rotation of distance 7 is followed by a conditional S on ID 5, which
+       has already committed. The conditional armed when it reached the head
+       of its queue, which happens as soon as the rotation starts, so S went
+       out before the rotation's rounds. A conditional that was not taken also
+       held its patch for good.
+     - serious
+     - A non-Pauli conditional arms only when its patch has no operation in
+       the current or the decided round. It holds the patch until it is
+       decided and, if taken, issued, and it releases the patch when it is not
+       taken. The issue latency is counted from the later of commit and
+       arming.
+     - ``ffwd_arm_timing``, ``arm_latency``
+   * - 4
+     - With 15 of 16 commit entries busy, the owner sends SPLIT-GO, a local
+       measure takes the last entry at the next boundary, and the two
+       instances fall out of step, because the context and entry were taken
+       only at the start.
+     - serious
+     - Not built yet. The partner reserves its context when it sends READY,
+       and the owner reserves its context and commit entry when it sends GO,
+       so the promised start cannot fail.
+     - not built yet
+   * - 5
+     - The owner resets after GO, and the partner stays merged waiting for a
+       SPLIT-GO that never comes. The partner resets after READY, and the
+       stale READY pairs the next merge on that tag, shifting every later
+       pairing. A READY sent into a reset is lost.
+     - serious
+     - Not built yet. HELLO clears all handshake state of its link, a partner
+       that holds repeats READY every round, and a stale READY never pairs. The
+       link protocol is model-checked before the link logic is written.
+     - not built yet
+   * - 6
+     - The decoder stalls past 128 cycles, the buffer of round k+2 never
+       reopens, and its deadline then reads the data of round k-1 as fresh
+       results with no erasures.
+     - serious
+     - A round whose buffer cannot be reused in time is lost. Every expected
+       word is an erasure and its event frame has the lost flag and zero
+       events. The erasure vector and round number are kept per buffer.
+     - ``lost_round``
+   * - 7
+     - With D = 40 the last seam word is accepted in phase 39, but the parity
+       closed at phase 40 while that word was still in the three-stage
+       pipeline, so the outcome is unreliable although the word counted.
+     - serious
+     - A beat counts if it is accepted before phase D, and erasures and parity
+       completion are taken at phase D+3.
+     - ``deadline_edge``
+   * - 8
+     - Rounds 65,535 and 0 both used buffer 0, because the buffer was the
+       round number modulo 3, and the events of round 0 read as zero.
+     - serious
+     - A separate buffer pointer steps 0, 1, 2 at every boundary.
+     - ``round_wrap``, ``reset_mid_traffic``
+   * - 9
+     - One commit decides up to eight armed non-Pauli conditionals. With the
+       first issue valid after edge 5, only two of them meet the six-cycle
+       target.
+     - serious
+     - The commit is taken at edge 1 and the first issue is valid after edge 2,
+       so five of a burst meet six cycles. Six to eight cannot, because the
+       port takes one issue per cycle, and the specification says so.
+     - ``issue_latency``
+   * - 10
+     - A byproduct committed in the cycle in which a rotation starts landed as
+       X where Z was right, and a Pauli conditional did not record the basis of
+       its patch.
+     - serious
+     - Updates are adjusted against the transform before the edge and applied
+       together, and a rotation or S of the same cycle acts after them. A
+       conditional records the transform when it arms.
+     - ``rotate_frame``, ``pauli_conds``, ``frame_s_gate``
+   * - 11
+     - A seam word is erased in the third round of a merge of distance 5, and
+       the merge commits as reliable although its correction was decoded
+       across that round.
+     - serious
+     - An erasure of a context's word in any active round sets unreliable, and
+       a commit waits for the end of the active rounds.
+     - ``erasure_late_round``
+   * - 12
+     - A split named only its context, so it entered no patch queue and could
+       start ahead of the instructions before it.
+     - minor
+     - A split names its patches and enters both queues.
+     - ``regs_push_refusal``, ``merge_zz``
+   * - 13
+     - A cross-instance merge lasted for the owner's distance even when the
+       partner's patch was larger.
+     - minor
+     - Not built yet. READY carries the partner's distance, and GO carries the
+       larger of the two.
+     - not built yet
+   * - 14
+     - A deadline written in the middle of a round could skip or repeat a
+       deadline.
+     - minor
+     - The deadline, the link timeout and the patch table are shadowed and take
+       effect at phase 0.
+     - ``regs_shadow``, ``patch_table``
+   * - 15
+     - A mask frame still being sent at phase 0 mixed the inputs of two
+       rounds.
+     - minor
+     - A frame captures its inputs when it starts, and map swaps and patch
+       table updates wait while a frame is being sent.
+     - ``mask_late``
+   * - 16
+     - A duplicate beat passed on to the parity unit cancelled its word.
+     - minor
+     - Only beats written to the round buffer reach the parity unit.
+     - ``readout_beats``, ``regs_irq``
+   * - 17
+     - A conditional pushed in the cycle in which one of its IDs commits
+       missed that commit and waited for good.
+     - minor
+     - The lookup at push takes the commit of the same cycle.
+     - ``push_at_commit``
+   * - 18
+     - The map select and the masked reduce in one pipeline stage were
+       marginal at the slow corner.
+     - minor
+     - They are two stages with the same total latency.
+     - parity latency assertions in every test, and ``make synth`` for timing
+   * - 19
+     - A link timeout shorter than the link's own latency gives spurious
+       erasures.
+     - minor
+     - ``LINK_TIMEOUT`` is at least 8, and a smaller write is refused.
+     - ``regs_access``
+   * - 20
+     - An issued S did not change the Pauli frame, although S maps X to Y, and
+       an update from an operation that started before the S and committed
+       after it was adjusted only for Hadamard.
+     - serious
+     - Each patch keeps a Clifford transform for H and S. An issued S
+       multiplies it, and a late update is adjusted by the transform taken at
+       its start and the one at its commit.
+     - ``frame_s_gate``, ``rotate_frame``
+   * - 21
+     - Non-Pauli conditionals armed only at phase 0, so a conditional behind a
+       rotation armed during its last round, a round too early, and one
+       decided by a commit in mid-round waited up to 62 cycles.
+     - serious
+     - A non-Pauli conditional arms in the first cycle in which it heads its
+       queue and its patch has no operation in the current or the decided
+       round.
+     - ``ffwd_arm_timing``, ``arm_latency``
+   * - 22
+     - A cross-instance merge commits as reliable after the partner lost later
+       rounds, through a partner reset or a later partner deadline.
+     - serious
+     - Not built yet. The partner reports every active round as clean or
+       erased, the owner ends the active rounds only after the last report or
+       the link timeout, and a missing report counts as an erasure.
+     - not built yet
+   * - 23
+     - A correction record owed from before a reset commits a new operation
+       that reuses its ID.
+     - serious
+     - ``CTRL.SESSION`` is sent in every event header and returned in every
+       record, and a record with another session number is dropped as a
+       decoder error.
+     - ``session_stale_record``, ``decoder_errors``
+   * - 24
+     - Two tiles that each act as partner for the other's merge on the same
+       context hold their reservations and wait for each other for good.
+     - serious
+     - Not built yet. The link protocol specification settles the order of
+       reservations.
+     - not built yet
+   * - 25
+     - HELLO after a neighbor reset cancels a merge whose mask was already
+       captured, so a seam is driven with no context collecting it.
+     - serious
+     - Not built yet. A merge counts as started once its mask is captured,
+       and the owner completes it as unreliable.
+     - not built yet

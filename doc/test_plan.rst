@@ -1,0 +1,163 @@
+=========
+Test plan
+=========
+
+The top-level testbench (``dv/tb``) runs two instances of ``lsc_top`` side by
+side. Each has its own models of the APB host, the four readout lanes, the
+sequencer and the decoder, and both share one timebase that drives
+``round_sync``. A transaction-level reference model, written from the interface
+specification, watches every port of both instances at every edge and reports
+each mask beat, event beat, commit, log entry, frame bit and issue beat that it
+did not predict. Every test checks its own results as well, and it passes only
+when neither the test nor the model has reported an error and every assertion
+of the bound checkers has held.
+
+Running the tests
+=================
+
+``make test`` builds the testbench in the simulator and in Verilator and runs
+every line of ``dv/tests/tests.list`` in both, a test name and a seed a line.
+A test that fails and stays in the suite is listed with its reason in
+``dv/tests/known_issues.list``, and its failure does not fail the target.
+
+To run one test by hand, give the simulator ``-f rtl/lsc.f -f rtl/checkers.f
+-f dv/tb.f``, the top module ``tb`` and the plusargs ``+test=NAME`` and
+``+seed=N``. Each test prints its progress with the cycle number, and it ends
+with ``PASS NAME`` or ``FAIL NAME``. A cycle watchdog ends a hung test with
+``FAIL``. No test depends on the start state of the design, because every
+test starts from a reset. Verilator runs with a random start state, and the
+simulator with every register unknown.
+
+Each test that needs a running cadence starts it with ``CTRL.SYNC_EN`` set, so
+that both instances run in phase with the timebase. A test that needs exact
+cycles computes the phase of every cycle from the ``round_sync`` pulse that
+started the cadence, and it presents lane beats and correction records in
+chosen cycles.
+
+Features and tests
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Tests
+   * - Register reset values, read-write fields, byte strobes, read-only
+       registers, unlisted addresses, range checks, counter clear
+     - ``regs_reset_values``, ``regs_access``
+   * - Register header ``sw/lsc_regs.h``: offsets, fields, reset values,
+       constants and instruction builders
+     - ``regs_header``
+   * - Instruction push and every refusal reason, in order of precedence
+     - ``regs_push_refusal``, ``push_at_commit``
+   * - Interrupt causes, enables, ``irq`` and write-one-to-clear
+     - ``regs_irq``
+   * - Outcome log, overflow, and a read in the cycle of a commit
+     - ``regs_log``
+   * - Counter saturation, and a write in the cycle of an event
+     - ``regs_counters``
+   * - Shadowed configuration taking effect at phase 0
+     - ``regs_shadow``, ``patch_table``
+   * - Map window layout and map swap
+     - ``regs_map_window``, ``map_swap``, ``regs_irq``
+   * - Reset: APB access as reset ends, quiet outputs, transfers offered in
+       reset, one instance reset under traffic, start from a random state
+     - ``reset_first_access``, ``reset_apb_held``, ``reset_outputs``,
+       ``reset_mid_traffic``, ``reset_random_start``
+   * - Round cadence, sync start and misplaced ``round_sync``
+     - ``sync_pulse``, ``regs_irq``, ``round_wrap``
+   * - Grants, merge and split, measure, rotation and idle instructions
+     - ``merge_zz``, ``merge_xx``, ``seam_after_split``, ``grant_limits``,
+       ``split_holds``, ``measure``, ``idle_counts``
+   * - Mask stream, late and skipped frames
+     - ``mask_late``, every test through the model
+   * - Readout lanes: deadline, duplicates, wrong and late tags
+     - ``deadline_edge``, ``readout_beats``, ``regs_irq``
+   * - Event stream, lost rounds
+     - ``lost_round``, every test through the model
+   * - Parity and erasures in every active round
+     - ``erasure_late_round``, ``deadline_edge``, ``random_rounds``
+   * - Correction records, commit and session numbers
+     - ``records_interleaved``, ``correction_after_split``,
+       ``decoder_errors``, ``session_stale_record``
+   * - Pauli frame and transform, byproducts adjusted across H and S
+     - ``rotate_frame``, ``pauli_conds``, ``frame_s_gate``,
+       ``pauli_after_gate``
+   * - Feed-forward arming, issue order and commit-to-issue latency
+     - ``ffwd_arm_timing``, ``arm_latency``, ``issue_latency``, ``cond_age``,
+       ``two_id_conds``
+   * - Backpressure and long random runs
+     - ``merge_zz_pressure``, ``merge_xx_pressure``, ``random_rounds``,
+       ``random_pauli``
+
+Cover points
+============
+
+The table lists the cases that the tests must reach. Each test below reaches
+its cover points by construction and prints them as it runs, and the reference
+model checks the result. The cover points are not yet collected by the
+coverage target, so the table is the record of which test reaches each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Test
+   * - Every register read in reset, at its own offset and at the header's
+     - ``regs_reset_values``, ``regs_header``
+   * - Every read-write field written with four values and each byte strobe
+       alone
+     - ``regs_access``
+   * - ``DEADLINE`` 0 to 63, ``LINK_TIMEOUT`` 0 to 19 and 255, distance 0 to
+       15, base plus count at 1,024 and 1,025, each range also through strobes
+     - ``regs_access``
+   * - Every unlisted word address read and written
+     - ``regs_access``
+   * - Refusal reasons 1 to 7, and each pair of reasons where the first one
+       in the table must win
+     - ``regs_push_refusal``
+   * - Split naming its patches in either order
+     - ``regs_push_refusal``
+   * - A push of a conditional 2 cycles before to 2 cycles after the commit
+       of its ID, and of a measure reusing the ID up to the commit cycle
+     - ``push_at_commit``
+   * - Interrupt causes late round, map conflict, queue, log overflow, decoder
+       and sync, each raised by a real event
+     - ``regs_irq``, ``regs_log``
+   * - ``irq`` with each enable alone, and a clear without byte 0
+     - ``regs_irq``
+   * - A cause or counter cleared in the cycle of its event and up to 4
+       cycles around it
+     - ``regs_irq``, ``regs_counters``
+   * - ``CNT_BEAT_TAG`` and ``CNT_DECODER_ERR`` at 65,535 and counting again
+       after a clear
+     - ``regs_counters``
+   * - Log full, overflow, read when empty, and a read in the cycle of a
+       commit, 3 cycles before to 4 after, also into a full log
+     - ``regs_log``
+   * - Map swap deferred by a conflict, counted once, made at a later
+       boundary
+     - ``regs_irq``, ``map_swap``
+   * - APB read and write set up in the cycle in which ``rst_n`` rises, and
+       accesses held over a reset
+     - ``reset_first_access``, ``reset_apb_held``
+   * - Reset of each instance alone during a mask frame and during an event
+       frame, 1 to 12 cycles long, with lane beats and a record offered from
+       inside reset and in the cycle in which it ends
+     - ``reset_outputs``
+   * - Reset of one instance for 1 to 40 cycles while the other runs a merge
+       across it, and a start 6 rounds before the round number wraps
+     - ``reset_mid_traffic``
+   * - Frame X turned to Y by S and by S dagger, then a byproduct X or Y
+       committed after the gate
+     - ``frame_s_gate``
+   * - A conditional decided by a commit in mid-round, one behind a rotation,
+       and one not taken that releases its patch
+     - ``ffwd_arm_timing``
+   * - A final record of an earlier session, and a non-final one, before the
+       record of the running session
+     - ``session_stale_record``
+   * - A seam word missing in the third of five merge rounds
+     - ``erasure_late_round``
