@@ -340,6 +340,8 @@ module lsc_commit
   assign otab_id[2] = otab_cond.id[1];
   assign otab_id[3] = otab_regs.id[0];
 
+  // Update the table at the commit edge, so that a push in the next cycle finds
+  // the ID free, a cycle ahead of the broadcast
   lsc_commit_otab #(
       .ReadPorts(OtabPorts)
   ) u_otab (
@@ -347,10 +349,10 @@ module lsc_commit
       .rst_n            (rst_n),
       .set_valid        (otab_push.set_valid),
       .set_id           (otab_push.set_id),
-      .commit_valid     (commit_bus.valid),
-      .commit_id        (commit_bus.data.op_id),
-      .commit_outcome   (commit_bus.data.outcome),
-      .commit_unreliable(commit_bus.data.unreliable),
+      .commit_valid     (|commit_vec),
+      .commit_id        (commit_next.op_id),
+      .commit_outcome   (commit_next.outcome),
+      .commit_unreliable(commit_next.unreliable),
       .rd_id            (otab_id),
       .rd_row           (otab_row)
   );

@@ -19,6 +19,8 @@ module lsc_commit_checker
     input op_id_t              set_id,
     input logic                commit_valid,
     input op_id_t              commit_id,
+    input logic                table_valid,
+    input op_id_t              table_id,
     input logic                decoder_error,
     input logic                cor_tvalid,
     input logic                cor_tready,
@@ -249,7 +251,13 @@ module lsc_commit_checker
   // Outcome table
   a_set_not_committing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      set_valid && commit_valid |-> set_id != commit_id);
+      set_valid && table_valid |-> set_id != table_id);
+
+  a_table_before_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_valid |=> commit_valid && commit_id == $past(
+      table_id
+  ));
 
   a_quiet_after_reset :
   assert property (@(posedge clk) !rst_n |=> !commit_valid && !decoder_error);
@@ -273,6 +281,8 @@ bind lsc_commit lsc_commit_checker u_commit_checker (
     .set_id       (otab_push.set_id),
     .commit_valid (commit_bus.valid),
     .commit_id    (commit_bus.data.op_id),
+    .table_valid  (|commit_vec),
+    .table_id     (commit_next.op_id),
     .decoder_error(events.decoder_error),
     .cor_tvalid   (cor_tvalid),
     .cor_tready   (cor_tready),
