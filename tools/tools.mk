@@ -6,7 +6,7 @@ SIM_TOOL := poppy
 # pays for the compile. The model starts four-state, with every register at X.
 SIM_CACHE = $(BUILD)/sim/cache
 sim_run = poppy sim --cache $(SIM_CACHE) --threads 1 --timescale 1ns/1ps \
-	--top $(TB_TOP) --seed $(1) $(addprefix -f ,$(SIM_LISTS))
+	--top $(TB_TOP) --seed $(1) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) $(TB_C_SOURCES)
 SIM_ERROR_PATTERN := ^ERROR:|^[^ ]+:[0-9]+: error:
 
 # Structural check
