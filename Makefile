@@ -13,6 +13,9 @@ CHECKER_LIST := rtl/checkers.f
 TB_LIST := dv/tb.f
 TB_TOP := tb
 SIM_LISTS = $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST)
+# The register header check reads sw/lsc_regs.h through this C file
+TB_C_SOURCES := dv/tests/regs_header.c
+TB_DEFINES := +define+REGS_HEADER_C
 TEST_LIST := dv/tests/tests.list
 KNOWN_ISSUES := dv/tests/known_issues.list
 
@@ -166,8 +169,8 @@ $(VERILATOR_DIR)/runs/%.result: $(VERILATOR_BIN)
 $(VERILATOR_BIN): FORCE
 	@mkdir -p $(@D)
 	@echo "test: building the testbench in Verilator"
-	@verilator $(VERILATOR_FLAGS) --top-module $(TB_TOP) $(addprefix -f ,$(SIM_LISTS)) \
-		-Mdir $(@D) -o $(@F) > $(VERILATOR_DIR)/build.log 2>&1 \
+	@verilator $(VERILATOR_FLAGS) --top-module $(TB_TOP) $(TB_DEFINES) \
+		$(addprefix -f ,$(SIM_LISTS)) $(abspath $(TB_C_SOURCES)) -Mdir $(@D) -o $(@F) > $(VERILATOR_DIR)/build.log 2>&1 \
 		|| { tail -n 20 $(VERILATOR_DIR)/build.log; \
 			echo "test: the Verilator build failed, see $(VERILATOR_DIR)/build.log"; exit 1; }
 
