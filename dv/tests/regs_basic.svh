@@ -76,14 +76,14 @@ task automatic regs_access_test();
   regs_note("resetting instance a");
   reset_a(4);
 
-  // Read-write fields
+  // Write every read-write field
   regs_note("writing and reading back every read-write field");
   for (int index = 0; index < RegCount; index++) begin
     reg_info_t info = reg_info(index);
     if (info.kind == RegKindPlain) regs_check_read_write(inst, info);
   end
 
-  // Control fields, without starting the cadence
+  // Write CTRL without starting the cadence
   regs_note("checking CTRL without the run bit");
   for (int round = 0; round < 4; round++) begin
     data = $urandom & ~32'h1;
@@ -97,7 +97,7 @@ task automatic regs_access_test();
   regs_expect(inst, RegAddrCtrl, value, 32'hFFFF_FFFF, "CTRL after a session byte write");
   regs_set(inst, RegAddrCtrl, 0);
 
-  // Instruction pair
+  // Push one instruction through the pair
   regs_note("pushing one instruction and reading the pair back");
   value = 32'(instr_idle(5, 7));
   data  = 32'(instr_idle(5, 7) >> 32);
@@ -113,7 +113,7 @@ task automatic regs_access_test();
   regs_expect(inst, RegAddrOutcome + 12'(4 * 8'h5A), 32'h1, 32'hFFFF_FFFF,
               "OUTCOME of the pushed measure");
 
-  // Range checks
+  // Check every range rule
   regs_note("checking every range rule");
   value = 0;
   regs_get(inst, RegAddrDeadline, value);
@@ -183,7 +183,7 @@ task automatic regs_access_test();
                      4'b0011, $sformatf("PATCH_RANGE[%0d] base 1001 by strobe", patch), value);
   end
 
-  // Read-only registers
+  // Write every read-only register
   regs_note("writing every read-only register");
   for (int index = 0; index < RegCount; index++) begin
     reg_info_t info = reg_info(index);
@@ -196,7 +196,7 @@ task automatic regs_access_test();
     end
   end
 
-  // Status and control bits
+  // Write status and control bits
   regs_note("checking LOG_STATUS, IRQ_STATUS and MAP_CTRL writes");
   regs_set(inst, RegAddrLogStatus, 32'hFFFF_FFFF);
   regs_expect(inst, RegAddrLogStatus, 32'h0000_0100, 32'hFFFF_FFFF, "LOG_STATUS after ones");
@@ -209,7 +209,7 @@ task automatic regs_access_test();
   regs_expect(inst, RegAddrMapCtrl, 32'h0, 32'hFFFF_FFFF, "MAP_CTRL 8 cycles after a stopped swap");
   regs_expect(inst, RegAddrStatus, 32'h0, 32'hFFFF_FFFF, "STATUS after a stopped swap");
 
-  // Counters
+  // Clear the counters
   regs_note("checking that any write clears a counter");
   for (int push = 0; push < 3; push++) begin
     push_raw(inst, 64'hF000_0000_0000_0000, err);
@@ -230,7 +230,7 @@ task automatic regs_access_test();
   end
   regs_set(inst, RegAddrIrqStatus, RegIrqMask);
 
-  // Unlisted addresses
+  // Sweep the unlisted addresses
   regs_note("sweeping every unlisted address");
   regs_dump(inst, first_dump);
   for (int word = 0; word < 1024; word++) begin
@@ -255,7 +255,7 @@ task automatic regs_access_test();
                 ));
   regs_note($sformatf("%0d unlisted word addresses refused", unlisted));
 
-  // Low address bits
+  // Ignore address bits 1 and 0
   regs_note("checking that address bits 1 and 0 are ignored");
   for (int low = 1; low < 4; low++)
     regs_expect(inst, RegAddrId | 12'(low), 32'h4C53_0001, 32'hFFFF_FFFF,
@@ -274,7 +274,7 @@ task automatic regs_push_refusal_test();
   reset_a(4);
   push_model_clear();
 
-  // Bad field
+  // Refuse bad fields
   regs_note("bad field");
   for (int opcode = 7; opcode < 16; opcode++)
     push_step({4'(opcode), 60'h0}, RefuseBadField, $sformatf("opcode %0d", opcode));
@@ -299,7 +299,7 @@ task automatic regs_push_refusal_test();
             "Pauli conditional with condition 7");
   push_run_plan(inst);
 
-  // Not built
+  // Refuse cross-instance roles
   regs_note("not built");
   for (int role = 1; role < 4; role++) begin
     push_step(regs_with_role(instr_merge(OpMergeZz, 0, 1, 0, 1, 0, PauliX), role), RefuseNotBuilt,
@@ -311,7 +311,7 @@ task automatic regs_push_refusal_test();
   end
   push_run_plan(inst);
 
-  // Sequence
+  // Refuse pushes out of sequence
   regs_note("sequence");
   push_step(instr_measure(7, 0, 3, 40, 7, PauliI), 0, "measure id 40 on patch 7");
   push_step(instr_split(0, 1, 0, 11, 0, PauliX), RefuseSequence, "split with no merge");
@@ -344,7 +344,7 @@ task automatic regs_push_refusal_test();
   push_step(instr_split(2, 1, 1, 15, 1, PauliZ), 0, "split of patches 1 and 2 named in reverse");
   push_run_plan(inst);
 
-  // ID busy
+  // Refuse busy IDs
   regs_note("ID busy");
   push_step(instr_measure(3, 0, 0, 40, 3, PauliI), RefuseIdBusy, "measure reusing in-flight id 40");
   push_step(instr_merge(OpMergeZz, 3, 4, 0, 13, 3, PauliX), RefuseIdBusy,
@@ -354,7 +354,7 @@ task automatic regs_push_refusal_test();
   push_step(instr_split(3, 4, 2, 17, 4, PauliX), 0, "split of 3 and 4");
   push_run_plan(inst);
 
-  // ID unknown
+  // Refuse unknown IDs
   regs_note("ID unknown");
   push_step(instr_cond_gate(5, 200, 40, CondIf1, 3, 1), RefuseIdUnknown,
             "conditional on o0 with unknown id0");
@@ -374,7 +374,7 @@ task automatic regs_push_refusal_test();
             "conditional awaiting two in-flight IDs");
   push_run_plan(inst);
 
-  // Conditionals full
+  // Fill the conditionals
   regs_note("conditionals full");
   for (int cond = 3; cond < 16; cond++)
     push_step(instr_cond_gate(6, 40, 40, CondIf1, 3 + cond % 13, cond), 0, $sformatf(
@@ -388,7 +388,7 @@ task automatic regs_push_refusal_test();
             "seventeenth conditional with gate code 0");
   push_run_plan(inst);
 
-  // Queue full
+  // Fill the queue
   regs_note($sformatf("queue full at 64, %0d queued so far", push_level));
   for (int level = push_level; level < 64; level++) begin
     if (level % 8 == 0)
@@ -410,7 +410,7 @@ task automatic regs_push_refusal_test();
             "merge into a full queue");
   push_run_plan(inst);
 
-  // Queue after a reset
+  // Empty the queue by reset
   regs_note("resetting and checking that the queue is empty");
   reset_a(4);
   regs_expect(inst, RegAddrQueue, 32'h0, 32'hFFFF_FFFF, "QUEUE after reset");

@@ -1,4 +1,4 @@
-// Frame, feed-forward and session tests, and register effects seen in traffic
+// Frame, feed-forward and session tests
 
 // Issue beat from the encoding
 function automatic logic [31:0] regs_issue_beat(int patch, int gate, int tag, bit unreliable);
@@ -78,7 +78,7 @@ task automatic frame_s_gate_test();
   end
   regs_start(inst, 1000, 8'h61, 16);
 
-  // The measures run in round index 1, and the gates issue once it is over
+  // Check the gates, which issue once the measure round is over
   regs_wait_phase(inst, 2, 24);
   for (int k = 0; k < 2; k++) begin
     frame[k] = PauliX;
@@ -158,7 +158,7 @@ task automatic ffwd_arm_timing_test();
   regs_push(inst, instr_cond_gate(4, 0, 0, CondAlways, GateS, 8'h41), "S behind the rotation");
   regs_start(inst, 2000, 8'h62, deadline);
 
-  // Deciding commit in the middle of round index 2
+  // Commit the awaited measure in the middle of round index 2
   regs_wait_phase(inst, 2, 30);
   regs_send_record(inst, correction(8'h20, 1'b1, 1'b1, 1'b0, 1'b0, 8'h62), accepted);
   regs_wait_phase(inst, 2, 50);
@@ -188,7 +188,7 @@ task automatic ffwd_arm_timing_test();
   if (regs_find_issue(inst, 8'h22, beat, taken, valid))
     regs_fail("the conditional that was not taken issued");
 
-  // The measure behind the conditionals runs once they are gone
+  // Check that the measure behind the conditionals runs
   regs_wait_phase(inst, 5, 30);
   if (!regs_mask_frame(inst, regs_round_number(inst, 4), mask))
     regs_fail("no mask frame for round index 4");
@@ -203,7 +203,7 @@ task automatic ffwd_arm_timing_test();
   regs_expect(inst, RegAddrOutcome + 12'(4 * 8'h23), 32'h2, 32'h3,
               "measure behind a not-taken conditional committed");
 
-  // The S behind the rotation waits for its last round
+  // Check that the S behind the rotation waits for its last round
   regs_wait_phase(inst, 6, 30);
   if (!regs_find_issue(inst, 8'h41, beat, taken, valid)) begin
     regs_fail("no issue of the S behind the rotation");
@@ -296,7 +296,7 @@ task automatic session_stale_record_test();
               "log entry of measure 7");
   regs_expect(inst, RegAddrCntDecoderErr, 32'd2, 32'hFFFF_FFFF, "no further decoder error");
 
-  // A new push of the ID clears committed and keeps outcome and unreliable
+  // Push the ID again, which clears committed and keeps the rest
   regs_push(inst, instr_measure(0, 0, 0, 7, 0, PauliI), "measure 7 once more");
   regs_expect(inst, RegAddrOutcome + 12'(4 * 7), 32'h9, 32'hFFFF_FFFF, "measure 7 pushed again");
 endtask
@@ -325,7 +325,7 @@ task automatic regs_shadow_test();
               "beat at phase 20 under the new deadline");
   regs_expect(inst, RegAddrDeadline, 32'd10, 32'hFFFF_FFFF, "DEADLINE in the next round");
 
-  // The patch written in round index 2 is in the mask from round index 4
+  // Find the new patch in the masks from round index 4
   regs_wait_phase(inst, 4, 30);
   for (int index = 3; index <= 4; index++) begin
     logic [63:0] expected = index == 4 ? 64'h0000_0000_FFFF_FFFF : 64'h0;
@@ -367,13 +367,13 @@ task automatic regs_map_window_test();
     regs_push(inst, instr_measure(ctx, 0, ctx, 8'h70 + ctx, ctx, PauliI), "measure");
   regs_start(inst, 60, 8'h64, 30);
 
-  // All four contexts are active in round index 1
+  // Compare round index 1, where all four contexts are active
   regs_wait_phase(inst, 1, 10);
   regs_push(inst, instr_measure(2, 0, 2, 8'h74, 2, PauliI), "second measure on context 2");
   regs_wait_phase(inst, 3, 0);
   regs_map_window_compare(inst, 1, -1);
 
-  // Context 2 alone is active in the round of the second measure on patch 2
+  // Compare the round of the second measure, where context 2 is alone
   regs_wait_phase(inst, 6, 0);
   for (int index = 2; index < 6; index++)
     if (regs_mask_frame(
@@ -438,7 +438,7 @@ task automatic regs_counters_test();
   regs_expect(inst, RegAddrCntBeatTag, 32'd1, 32'hFFFF_FFFF, "CNT_BEAT_TAG counts again");
   regs_expect(inst, RegAddrCntDecoderErr, 32'd1, 32'hFFFF_FFFF, "CNT_DECODER_ERR counts again");
 
-  // An event in the cycle of the clearing write is still counted
+  // Clear beside decoder errors
   regs_note("clearing writes beside decoder errors");
   foreach (regs_clear_offsets[k])
     regs_clear_beside_record(inst, RegAddrCntDecoderErr, 32'h0, 32'hFFFF, regs_clear_offsets[k],
@@ -533,7 +533,7 @@ task automatic erasure_late_round_test();
             regs_traffic_drop_round[inst]
             ));
 
-  // Records come once every round of both merges and splits has closed
+  // Send the records once every round of both merges has closed
   regs_wait_phase(inst, merge_index + 16, 0);
   foreach (regs_erasure_ids[k])
     regs_send_record(inst, correction(regs_erasure_ids[k], 1'b1, 1'b0, 1'b0, 1'b0, 8'h65),
@@ -576,7 +576,7 @@ task automatic push_at_commit_test();
     bit [63:0] instr;
     longint parity_index;
 
-    // One measure, committed with outcome 1 beside a push
+    // Commit one measure with outcome 1 beside a push
     if (regs_phase(inst, cycle) > 20) regs_wait_phase(inst, regs_now_index(inst) + 1, 8);
     else regs_wait_phase(inst, regs_now_index(inst), 8);
     regs_push(inst, instr_measure(0, 0, 0, id, 0, PauliI), "measure");

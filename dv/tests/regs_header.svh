@@ -597,7 +597,7 @@ task automatic header_field_writes(int inst);
                 "%s.%s written as %0d through the header", registers[k], fields[k], values[k]));
   end
 
-  // Map entries built by the header
+  // Write map entries built by the header
   for (int slot = 3; slot < NumSlots; slot += 97) begin
     int unsigned offset;
     int unsigned entry = regs_header_map_entry(slot, slot % 4, offset);
@@ -659,7 +659,7 @@ task automatic header_behaviour(int inst);
   hdr_expect(inst, "CNT_PUSH_REFUSED", "COUNT", refused, "refused pushes");
   hdr_expect(inst, "IRQ_STATUS", "QUEUE", 1, "queue cause");
 
-  // Run with Pauli conditionals, a rotation and a measure
+  // Run Pauli conditionals, a rotation and a measure
   regs_note("checking STATUS, FRAME, XFORM, the log and OUTCOME through the header");
   reset_a(4);
   for (int patch = 0; patch < RegPatches; patch++) begin

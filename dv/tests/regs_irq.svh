@@ -41,7 +41,7 @@ task automatic regs_irq_test();
   regs_expect(inst, RegAddrIrqStatus, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS after reset");
   regs_irq_line(inst, 0, "after reset");
 
-  // Queue cause and the enable mask
+  // Raise the queue cause and try the enables
   regs_note("queue cause from a refused push, then the enables");
   push_raw(inst, 64'hF000_0000_0000_0000, err);
   if (!err) regs_fail("a push with opcode 15 was accepted");
@@ -64,7 +64,7 @@ task automatic regs_irq_test();
   regs_expect(inst, RegAddrIrqStatus, 32'h0, 32'hFFFF_FFFF, "queue cause cleared");
   regs_irq_line(inst, 0, "queue cause cleared");
 
-  // Decoder cause
+  // Raise the decoder cause
   regs_note("decoder cause from a record with no commit entry");
   regs_send_record(inst, correction(77, 1'b1, 1'b1, 1'b0, 1'b0, 0), accepted);
   wait_cycles(4);
@@ -73,14 +73,14 @@ task automatic regs_irq_test();
   regs_irq_expect_clear(inst, 32'(1 << IrqDecoder), "decoder cause");
   regs_irq_line(inst, 0, "decoder cause cleared");
 
-  // A cause that fires in the cycle of its clear stays set
+  // Clear the cause beside new records
   regs_note("clears of the decoder cause beside dropped records");
   foreach (regs_clear_offsets[k])
     regs_clear_beside_record(inst, RegAddrIrqStatus, 32'(1 << IrqDecoder), 32'(1 << IrqDecoder),
                              regs_clear_offsets[k], "decoder cause");
   regs_set(inst, RegAddrCntDecoderErr, 0);
 
-  // Run with one measure on context 1
+  // Start with one measure on context 1
   regs_note("starting the cadence with a measure on context 1");
   regs_patch(inst, 0, 0, 0, 3, 1);
   regs_map_entry(inst, 16, 1, 1);
@@ -89,7 +89,7 @@ task automatic regs_irq_test();
   regs_start(inst, 100, 8'h3C, 10);
   regs_expect(inst, RegAddrIrqStatus, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS after the start");
 
-  // Map conflict
+  // Defer a swap on the open context
   regs_note("map conflict on the open context 1");
   regs_wait_phase(inst, 0, 20);
   regs_map_entry(inst, 17, 1, 1);
@@ -108,7 +108,7 @@ task automatic regs_irq_test();
               "CNT_MAP_CONFLICT counts a request once");
   regs_expect(inst, RegAddrIrqStatus, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS after the swap");
 
-  // Late readout beats, duplicates and a wrong tag
+  // Send late, duplicate and wrong-tag beats
   regs_note("late, duplicate and wrong-tag readout beats");
   tag = regs_round_number(inst, 3) & 8'hFF;
   regs_beat_at(inst, 0, readout_beat(tag, 5, 16'h1234), regs_cycle_at(inst, 4, 15));
@@ -161,7 +161,7 @@ task automatic regs_irq_test();
     end
   end
 
-  // Sync cause
+  // Raise the sync cause
   regs_note("sync cause from a pulse in phase 20");
   regs_wait_phase(inst, 9, 5);
   timebase.pulse_at_phase(20);
@@ -172,7 +172,7 @@ task automatic regs_irq_test();
   regs_get(inst, RegAddrStatus, status);
   regs_check_status(inst, status, "STATUS after a misplaced pulse");
 
-  // Each enable alone against several causes
+  // Try each enable alone against three causes
   regs_note("each enable alone with three causes set");
   push_raw(inst, 64'hF000_0000_0000_0000, err);
   regs_send_record(inst, correction(78, 1'b1, 1'b0, 1'b0, 1'b0, 8'h3C), accepted);
@@ -260,7 +260,7 @@ task automatic regs_log_test();
   regs_note("resetting instance a");
   reset_a(4);
 
-  // Four patches, each measured on its own context
+  // Give four patches a context each
   regs_note("four patches, each with one map slot on its own context");
   for (int patch = 0; patch < 4; patch++) begin
     regs_patch(inst, patch, 0, 0, 3, 1);
@@ -269,7 +269,7 @@ task automatic regs_log_test();
   regs_swap_stopped(inst);
   regs_start(inst, 500, 8'h5A, 20);
 
-  // Commit batches, each four measures granted at one boundary
+  // Commit batches of four measures granted at one boundary
   for (int batch = 0; batch < 14; batch++) begin
     longint parity_index;
     int tag;
@@ -347,7 +347,7 @@ task automatic regs_log_test();
       wait_cycles(4);
     end
 
-    // Full log and overflow
+    // Check the full log and its overflow
     if (batch < 8) begin
       regs_expect(inst, RegAddrLogStatus, 32'(4 * (batch + 1)), 32'hFFFF_FFFF,
                   "LOG_STATUS as the log fills");

@@ -222,6 +222,8 @@ endtask
 int regs_next_id[2];
 
 task automatic regs_layout(int inst);
+  regs_traffic_erase_percent[inst] = 5;
+  regs_traffic_flip_percent[inst]  = 30;
   for (int patch = 0; patch < 6; patch++) regs_patch(inst, patch, 128 * patch, 64, 3, 1);
   for (int ctx = 0; ctx < NumContexts; ctx++)
     for (int slot = 0; slot < 8; slot++) regs_map_entry(inst, 128 * ctx + 80 + slot, ctx, 1);
@@ -459,7 +461,7 @@ task automatic reset_mid_traffic_test();
     regs_feed(1, 4);
   join
 
-  // A merge on instance b that spans the reset of instance a
+  // Push a merge on b that spans the reset of a
   merge_id = regs_next_id[1];
   regs_next_id[1] = (regs_next_id[1] + 2) % 256;
   regs_wait_phase(1, regs_now_index(1) + 1, 8);
@@ -481,7 +483,7 @@ task automatic reset_mid_traffic_test();
     regs_feed(1, 10);
   join
 
-  // Instance b kept every round
+  // Check that instance b kept every round
   regs_note("checking that instance b went on undisturbed");
   for (int index = b_frames + 1; index < seq_b.mask_frames.size(); index++)
     if (seq_b.mask_frames[index][0][15:0] != seq_b.mask_frames[index-1][0][15:0] + 16'd1)
@@ -508,7 +510,7 @@ task automatic reset_mid_traffic_test();
   end
   regs_expect(1, RegAddrIrqStatus, 32'h0, 32'hFFFF_FFFF, "instance b IRQ_STATUS");
 
-  // Instance a starts again beside b
+  // Start instance a again beside b
   regs_note("restarting instance a");
   regs_layout(0);
   regs_traffic_on[0] = 1;

@@ -6,11 +6,6 @@ int regs_first_round[2];
 int regs_session[2];
 int regs_deadline[2];
 
-// Cycle number of the cycle that ends at the current rising edge
-function automatic longint regs_edge_cycle();
-  return cycle;
-endfunction
-
 // Round index (rounds since the first) and phase of a cycle
 function automatic longint regs_round_index(int inst, longint at_cycle);
   return (at_cycle - regs_phase0_cycle[inst]) / RoundCycles;
