@@ -94,10 +94,10 @@ Features and tests
 Cover points
 ============
 
-The table lists the cases that the tests must reach. Each test below reaches
-its cover points by construction and prints them as it runs, and the reference
-model checks the result. The cover points are not yet collected by the
-coverage target, so the table is the record of which test reaches each one.
+The table lists the cases that the tests must reach. Each test drives its
+cover points by construction, and the test and the reference model check the
+result. The coverage target does not yet collect these points, so the table is
+the record of which test reaches each one.
 
 .. list-table::
    :header-rows: 1
