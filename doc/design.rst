@@ -137,6 +137,11 @@ the per-context word vectors, not from the mask stream, so it is on time even
 when the mask frame is late. ``skipped`` is set when the mask frame of round
 ``r+1`` will not be sent.
 
+The register file counts a skipped round as lost from ``sched_skip``, which
+pulses in phase 1 of the round whose boundary skipped the frame. The ingest
+unit leaves skipped rounds out of ``lost_round``, which covers only the rounds
+that are lost because their bank cannot be reused.
+
 Mask map and swap
 -----------------
 

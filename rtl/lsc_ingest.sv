@@ -73,6 +73,8 @@ module lsc_ingest
   logic prev_in_run;
   logic open_lost;
   logic prev_lost;
+  logic open_skipped;
+  logic open_behind;
   logic open_lost_next;
   round_t frame_next;
   logic [NumBanks-1:0] bank_clear;
@@ -242,7 +244,9 @@ module lsc_ingest
     round_t behind;
     expect_match = pend_info.expect_valid && pend_info.expect_round == cadence.open_round;
     behind = cadence.open_round - RoundW'(2) - frame_next;
-    open_lost_next = (expect_match && pend_info.skipped) || !behind[RoundW-1];
+    open_skipped = expect_match && pend_info.skipped;
+    open_behind = !behind[RoundW-1];
+    open_lost_next = open_skipped || open_behind;
   end
 
   // Open the window at the boundary
@@ -276,7 +280,9 @@ module lsc_ingest
         prev_lost <= open_lost;
         open_words <= expect_match ? pend_info.words : '0;
         open_parity <= plan_match ? pend_info.parity : '0;
-        events.lost_round <= cadence.open_valid && open_lost_next;
+        // Leave skipped rounds out, because the registers count each one when
+        // its mask frame is skipped
+        events.lost_round <= cadence.open_valid && open_behind && !open_skipped;
       end
     end
   end

@@ -508,7 +508,8 @@ module lsc_regs
     counter_inc[CntBeatLate] = events.late_beats;
     counter_inc[CntBeatDup] = events.dup_drops;
     counter_inc[CntBeatTag] = events.tag_drops;
-    counter_inc[CntRoundLost] = inc_t'(events.lost_round);
+    // A skipped mask frame also loses its round
+    counter_inc[CntRoundLost] = inc_t'(events.lost_round) + inc_t'(events.sched_skip);
     counter_inc[CntDecoderErr] = inc_t'(events.decoder_error);
     counter_inc[CntSyncErr] = inc_t'(events.sync_error);
     counter_inc[CntPushRefused] = inc_t'(refused);
