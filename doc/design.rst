@@ -131,10 +131,12 @@ The scheduler decides round ``r+1`` in the phase-0 cycle of round ``r``.
 round or last active round. A merged round with no operation has
 ``entry_valid`` low.
 
-``expect_words.valid`` is high in phase 2 of round ``r`` with the expected
+``expect_words.valid`` is high in phase 3 of round ``r`` with the expected
 word vector of round ``r+1``. The vector is computed from the patch table and
 the per-context word vectors, not from the mask stream, so it is on time even
-when the mask frame is late. ``skipped`` is set when the mask frame of round
+when the mask frame is late. It is taken in phase 2, after a swap made at
+phase 0 has reached the word vectors, so the mask and the expected words of a
+round come from the same map. ``skipped`` is set when the mask frame of round
 ``r+1`` will not be sent.
 
 The register file counts a skipped round as lost from ``sched_skip``, which
@@ -151,7 +153,8 @@ that round, and ``lsc_bmap`` returns the 64 map bits one cycle later.
 accepted. ``ctx_busy`` holds every context that is open or reserved, as the
 scheduler sees it before the grants of the phase-0 cycle. A swap is made at
 the end of a phase-0 cycle, so the grants of that cycle and the mask of round
-``r+1`` see the new map.
+``r+1`` see the new map. The per-context word vectors (``ctx_words``) are
+registered from the active bank, so they show the swap from phase 2 on.
 
 Readout and parity
 ------------------

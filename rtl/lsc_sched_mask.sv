@@ -38,6 +38,10 @@ module lsc_sched_mask
 
   localparam int unsigned SentW = $clog2(MaskFrameBeats);
 
+  // Take the expected words in phase 2, because the per-context word vectors
+  // follow the active map one cycle late and a swap lands at the end of phase 0
+  localparam int unsigned ExpectPhase = 2;
+
   typedef logic [63:0] mask_beat_t;
 
   // Frame in progress and its captured inputs
@@ -223,7 +227,7 @@ module lsc_sched_mask
     end
   end
 
-  // Send expected words in phase 2
+  // Send expected words in phase 3
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expect_words.valid   <= 1'b0;
@@ -231,8 +235,8 @@ module lsc_sched_mask
       expect_words.words   <= '0;
       expect_words.skipped <= 1'b0;
     end else begin
-      expect_words.valid <= running && phase == phase_t'(1);
-      if (running && phase == phase_t'(1)) begin
+      expect_words.valid <= running && phase == phase_t'(ExpectPhase);
+      if (running && phase == phase_t'(ExpectPhase)) begin
         word_vec_t words;
         words = '0;
         for (int p = 0; p < NumPatches; p++) begin

@@ -14,6 +14,8 @@ module lsc_sched_checker
     input logic                       mask_tlast,
     input logic                       plan_valid,
     input logic                       expect_valid,
+    input round_t                     expect_round,
+    input word_vec_t                  expect_words,
     input logic      [      EntryW:0] free_count,
     input logic                       alloc_valid    [    NumCtx],
     input entry_t                     alloc_entry    [    NumCtx],
@@ -36,6 +38,9 @@ module lsc_sched_checker
 );
 
   localparam int unsigned BeatCountW = $clog2(MaskFrameBeats + 1);
+  localparam int unsigned ExpectValidPhase = 3;
+  localparam int unsigned BeatWords = 4;
+  localparam int unsigned KeptRounds = 2;
 
   // Beats of the frame on the stream
   logic [BeatCountW-1:0] beat_count;
@@ -88,7 +93,62 @@ module lsc_sched_checker
 
   a_expect_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      expect_valid |-> running && phase == phase_t'(2));
+      expect_valid |-> running && phase == phase_t'(ExpectValidPhase));
+
+  // Words that hold a slot of the mask frame on the stream
+  round_t    frame_round;
+  word_vec_t frame_words;
+  word_vec_t beat_words;
+  word_vec_t sent_words;
+
+  always_comb begin
+    beat_words = '0;
+    for (int w = 0; w < NumWords; w++) begin
+      if (beat_count == BeatCountW'(w / BeatWords + 1)) begin
+        beat_words[w] = |mask_tdata[WordBits*(w%BeatWords)+:WordBits];
+      end
+    end
+    sent_words = frame_words | beat_words;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_round <= '0;
+      frame_words <= '0;
+    end else if (mask_tvalid && mask_tready) begin
+      if (beat_count == '0) begin
+        frame_round <= mask_tdata[RoundW-1:0];
+        frame_words <= '0;
+      end else begin
+        frame_words <= sent_words;
+      end
+    end
+  end
+
+  // Keep the expected words of the last two rounds
+  logic      [KeptRounds-1:0] kept_valid;
+  round_t                     kept_round [KeptRounds];
+  word_vec_t                  kept_words [KeptRounds];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid <= '0;
+      kept_round <= '{default: '0};
+      kept_words <= '{default: '0};
+    end else if (expect_valid) begin
+      kept_valid <= {kept_valid[0], 1'b1};
+      kept_round <= '{expect_round, kept_round[0]};
+      kept_words <= '{expect_words, kept_words[0]};
+    end
+  end
+
+  // Expected words of a round are exactly the words its mask touches
+  for (genvar k = 0; k < KeptRounds; k++) begin : g_expect
+    a_expect_matches_mask :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mask_tvalid && mask_tready && mask_tlast && kept_valid[k] && kept_round[k] == frame_round
+        |-> kept_words[k] == sent_words);
+  end
 
   // Grants at most one per context and never of a busy context
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
@@ -192,6 +252,8 @@ bind lsc_sched lsc_sched_checker u_checker (
     .mask_tlast     (mask_tlast),
     .plan_valid     (plan.valid),
     .expect_valid   (expect_words.valid),
+    .expect_round   (expect_words.round),
+    .expect_words   (expect_words.words),
     .free_count     (alloc.free_count),
     .alloc_valid    (alloc.valid),
     .alloc_entry    (alloc.entry),
