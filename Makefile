@@ -276,12 +276,14 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ENABLED := dv/mutants/enabled_units
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 300
+MUTANT_IDS ?=
 MUTANT_RUN_ARGS := +test={test} +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
 
 .PHONY: mutants
 
 # Apply each row of the table to its own copy of the RTL and run its test in
-# Verilator. Only units named in MUTANT_ENABLED can fail the target.
+# Verilator. Only units named in MUTANT_ENABLED can fail the target. Set
+# MUTANT_IDS to a comma-separated list of ids to run only those rows.
 mutants:
 	@scripts/mutants/run \
 		--table $(MUTANT_TABLE) \
@@ -289,9 +291,12 @@ mutants:
 		--tests $(TEST_LIST) \
 		--lists '$(SIM_LISTS)' \
 		--top $(TB_TOP) \
+		--defines '$(TB_DEFINES)' \
+		--c-sources '$(TB_C_SOURCES)' \
 		--flags '$(VERILATOR_FLAGS)' \
 		--run-args '$(MUTANT_RUN_ARGS)' \
 		--error-pattern '$(VERILATOR_ERROR_PATTERN)' \
 		--build $(MUTANT_BUILD) \
 		--jobs $(JOBS) \
-		--timeout $(MUTANT_TIMEOUT)
+		--timeout $(MUTANT_TIMEOUT) \
+		$(if $(MUTANT_IDS),--ids $(MUTANT_IDS))

@@ -2,7 +2,7 @@
 
 const
   -- Sizes. The run script also checks two pairs with one reset, and all
-  -- four pairs can be run by hand.
+  -- four pairs when it is given --full.
   PAIRS : 3;
   CONTEXTS : 2;
   TAGS : 2;

@@ -15,7 +15,8 @@ const
   HELD_ROUNDS : 3;
 
   -- B may close its read-out this many cycles after D+3, as a partner
-  -- with a later deadline does
+  -- with a later deadline does. A round that closes up to TIMEOUT - 3
+  -- cycles late must still not be erased.
   PARTNER_LATE : 6;
 
   -- Protocol rules, each false brings back one hazard of the first plan
@@ -28,7 +29,7 @@ const
   AGE_MIN : 0 - CLOSE_PHASE - 2 * ROUND;
 
 type
-  -- tile 0 is A, which owns the merge; tile 1 is B, its partner
+  -- Tile 0 is A, the owner, and tile 1 is B, the partner
   tile_t : 0..1;
   phase_t : 0..ROUND-1;
   gen_t : 0..RESETS;
@@ -92,7 +93,6 @@ var
   gen : gen_t;
   reports_sent : count_t;
   partner_late : boolean;
-  finished : 0..RESETS+1;
   resets_left : 0..RESETS;
   repush_due : boolean;
 
@@ -412,7 +412,6 @@ begin
   gen := 0;
   reports_sent := 0;
   partner_late := false;
-  finished := 0;
   resets_left := RESETS;
   repush_due := false;
 end;
@@ -457,7 +456,7 @@ ruleset reset : 0..2; other_report : boolean; close : boolean;
       error "report settled at the partner";
     endif;
 
-    -- owner link timeout on its oldest open round; a report decoded in the
+    -- owner link timeout on its oldest open round, where a report decoded in the
     -- same cycle wins
     timed_out := false;
     alias o : tile[0].op do
@@ -542,17 +541,20 @@ ruleset reset : 0..2; other_report : boolean; close : boolean;
          & (close | phase = LAST_CLOSE) then
         o.open := false;
         o.pending := true;
-        if phase > CLOSE_PHASE then
+        if phase > CLOSE_PHASE + TIMEOUT - 3 then
           partner_late := true;
         endif;
       endif;
     endalias;
 
-    -- transmit: report beats first, control beats behind them
+    -- transmit: HELLO right after reset, then report beats first and
+    -- control beats behind them
     for x : tile_t do
       wire[x] := tile[x].tx;
       if tile[x].life = IN_RESET then
-        no_beat(tile[x].tx);
+        undefine tile[x].tx;
+        tile[x].tx.kind := HELLO;
+        tile[x].tx.stale := false;
       elsif x = 1 & report_beat.kind = REPORT then
         tile[x].tx := report_beat;
       elsif x = 0 & other_report then
@@ -579,16 +581,11 @@ ruleset reset : 0..2; other_report : boolean; close : boolean;
       reports_sent := reports_sent + 1;
     endif;
 
-    -- leave reset with HELLO in the second cycle, then the quiet time
+    -- the first cycle after reset loads HELLO, then the quiet time runs
     for x : tile_t do
       if tile[x].life = IN_RESET then
-        if tile[x].timer = 0 then
-          tile[x].timer := 1;
-        else
-          tile[x].life := QUIET;
-          tile[x].timer := QUIET_CYCLES;
-          enqueue(x, HELLO, false);
-        endif;
+        tile[x].life := QUIET;
+        tile[x].timer := QUIET_CYCLES;
       elsif tile[x].life = QUIET then
         if tile[x].timer = 1 then
           tile[x].life := LIVE;
@@ -612,9 +609,6 @@ ruleset reset : 0..2; other_report : boolean; close : boolean;
     -- the owner is finished once every round is settled
     if tile[0].life = LIVE & tile[0].op.merge = M_OVER
        & tile[0].op.resolved = LEN + 1 then
-      if !tile[0].op.broken then
-        finished := finished + 1;
-      endif;
       tile[0].last_valid := true;
       tile[0].last_epoch := tile[0].op.epoch;
       idle_op(tile[0].op);

@@ -81,10 +81,14 @@ check() {
   summary+=("$(printf '%-34s %10s %5s s  %s' "$name" "${states:-none}" "$seconds" "$verdict")")
 }
 
-# Protocol models
+# Protocol models. --full adds the four-pair program, which takes about
+# three minutes on eight threads.
 check msg_three_pairs link_msg.m pass
 check msg_reset link_msg.m pass PAIRS=2 CONTEXTS=1 RESETS=1
 check pipe link_pipe.m pass
+if [ "${1:-}" = --full ]; then
+  check msg_four_pairs link_msg.m pass PAIRS=4 CONTEXTS=3
+fi
 
 # Each rule of the protocol taken out again must give its counterexample
 check hazard_erasure_notices link_msg.m \
@@ -104,15 +108,15 @@ check hazard_no_quiet link_msg.m "GO without a held partner" \
 check hazard_grant_in_hello_cycle link_pipe.m \
   "owner starts a merge that its partner was not told of" \
   HELLO_BLOCKS_GRANT=false
-check hazard_report_timeout_tie link_pipe.m "round settled ahead of its close" \
-  REPORT_WINS_TIE=false
+check hazard_report_timeout_tie link_pipe.m \
+  "link timeout erased a report that was on its way" REPORT_WINS_TIE=false
 check hazard_timeout_2 link_pipe.m \
   "link timeout erased a report that was on its way" TIMEOUT=2
 check hazard_short_quiet_no_flush link_pipe.m \
   "beat sent before the HELLO decoded after the quiet time" \
   QUIET_CYCLES=6 HELLO_FLUSHES_TX=false
-check hazard_quiet_3 link_pipe.m \
-  "beat sent before the HELLO decoded after the quiet time" QUIET_CYCLES=3
+check hazard_quiet_2 link_pipe.m \
+  "beat sent before the HELLO decoded after the quiet time" QUIET_CYCLES=2
 
 echo
 echo "Summary"
