@@ -187,6 +187,19 @@ complete, committed at edge 1. ``commit_bus`` is valid in the following cycle.
 The feed-forward unit decides and selects in that cycle and registers the issue
 beat at edge 2. The frame applies the commit's update at edge 2.
 
+The scheduler arms conditionals in the cycle in which they become eligible,
+every patch at once. A Pauli conditional is eligible once it heads its queue
+and no conditional ahead of it holds the patch. A non-Pauli conditional also
+needs a patch with no operation, which is first the case in the phase-0 cycle
+of the round after the patch's last operation. A held patch counts as free in
+the cycle in which its ``cond.release_patch`` bit is high. ``cond.arm_valid``
+(one bit per patch) and ``cond.arm_idx`` are driven combinationally in the
+arming cycle. The feed-forward unit records the patch transform and marks the
+entry armed at the end of that cycle. An entry that is already decided not
+taken is dropped in the same cycle, so its patch is released in the next. A
+decided, taken conditional is selected from the armed register in the next
+cycle, so its issue beat is valid from phase 2 when it arms in phase 0.
+
 Push
 ----
 

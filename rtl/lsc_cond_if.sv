@@ -3,16 +3,16 @@
 interface lsc_cond_if;
   import lsc_pkg::*;
 
-  logic                  push_valid;
-  instr_t                push_instr;
-  logic                  push_ok;
-  refuse_e               push_reason;
-  logic                  push_accept;
-  cond_idx_t             push_idx;
-  logic                  arm_valid;
-  cond_idx_t             arm_idx;
-  logic [NumPatches-1:0] release_patch;
-  logic [CondW:0]        level;
+  logic                       push_valid;
+  instr_t                     push_instr;
+  logic                       push_ok;
+  refuse_e                    push_reason;
+  logic                       push_accept;
+  cond_idx_t                  push_idx;
+  logic      [NumPatches-1:0] arm_valid;
+  cond_idx_t                  arm_idx       [NumPatches];
+  logic      [NumPatches-1:0] release_patch;
+  logic      [       CondW:0] level;
 
   modport sched(
       output push_valid,

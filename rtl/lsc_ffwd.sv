@@ -101,6 +101,7 @@ module lsc_ffwd
   logic                         alloc;
 
   await_t                       await_now     [CondEntries] [NumAwait];
+  cond_vec_t                    arm_now;
   cond_vec_t                    decided;
   cond_vec_t                    taken;
   cond_vec_t                    want_issue;
@@ -217,13 +218,25 @@ module lsc_ffwd
     end
   end
 
+  // Collect the entries armed in this cycle
+  always_comb begin
+    arm_now = '0;
+    for (int p = 0; p < NumPatches; p++) begin
+      if (cond.arm_valid[p]) begin
+        arm_now[cond.arm_idx[p]] = 1'b1;
+      end
+    end
+  end
+
+  // Drop a not-taken entry in its arming cycle, so that its patch is released
+  // in the next. Issues and frame updates wait for the armed register.
   always_comb begin
     for (int e = 0; e < CondEntries; e++) begin
       logic ready;
       ready = valid_q[e] && armed_q[e] && decided[e];
       want_issue[e] = ready && taken[e] && !entry_q[e].is_pauli && !in_port_q[e];
       want_pauli[e] = ready && taken[e] && entry_q[e].is_pauli;
-      drop[e] = ready && !taken[e];
+      drop[e] = valid_q[e] && (armed_q[e] || arm_now[e]) && decided[e] && !taken[e];
     end
   end
 
@@ -339,9 +352,7 @@ module lsc_ffwd
       end
 
       // Arm
-      if (cond.arm_valid) begin
-        armed_q[cond.arm_idx] <= 1'b1;
-      end
+      armed_q <= armed_q | arm_now;
 
       // Mark the entry held in the issue register
       if (port_load && |grant_issue) begin
@@ -386,8 +397,10 @@ module lsc_ffwd
           id1: push.id1
       };
     end
-    if (cond.arm_valid) begin
-      xform_q[cond.arm_idx] <= frame.xform[entry_q[cond.arm_idx].patch];
+    for (int p = 0; p < NumPatches; p++) begin
+      if (cond.arm_valid[p]) begin
+        xform_q[cond.arm_idx[p]] <= frame.xform[p];
+      end
     end
   end
 

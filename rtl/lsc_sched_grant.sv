@@ -17,8 +17,8 @@ module lsc_sched_grant
     input  logic              [    NumCtx-1:0] ctx_done,
     output logic              [    NumCtx-1:0] ctx_busy,
     output logic              [NumPatches-1:0] h_start,
-    output logic                               arm_valid,
-    output cond_idx_t                          arm_idx,
+    output logic              [NumPatches-1:0] arm_valid,
+    output cond_idx_t                          arm_idx        [NumPatches],
     input  logic              [NumPatches-1:0] release_patch,
     output action_e                            action_next    [NumPatches],
     output logic              [NumPatches-1:0] in_mask_next,
@@ -210,22 +210,23 @@ module lsc_sched_grant
     end
   end
 
-  // Arm one conditional per cycle
+  // Arm every conditional that may arm in this cycle. In the phase-0 cycle
+  // state_cur still holds the round that has just ended, so only state counts.
   always_comb begin
     arm_pop  = '0;
     arm_hold = '0;
-    for (int x = NumPatches - 1; x >= 0; x--) begin
-      logic pauli;
-      logic eligible;
-      pauli = instr[x].cond_pauli;
-      eligible = head[x].valid && opcode[x] == OpCond &&
-          (pauli || (!held[x] && patch_cfg[x].enable &&
-                     idle_like(state_cur[x]) && idle_like(state[x])));
-      if (eligible) begin
-        arm_pop = '0;
-        arm_hold = '0;
-        arm_pop[x] = 1'b1;
-        arm_hold[x] = !pauli;
+    for (int x = 0; x < NumPatches; x++) begin
+      logic holding;
+      logic round_free;
+      holding = held[x] && !release_patch[x];
+      round_free = idle_like(state[x]) && (boundary || idle_like(state_cur[x]));
+      if (head[x].valid && opcode[x] == OpCond && !holding) begin
+        if (instr[x].cond_pauli) begin
+          arm_pop[x] = 1'b1;
+        end else if (patch_cfg[x].enable && round_free) begin
+          arm_pop[x]  = 1'b1;
+          arm_hold[x] = 1'b1;
+        end
       end
     end
     pop = start | arm_pop;
@@ -398,18 +399,12 @@ module lsc_sched_grant
     end
   end
 
-  // Send the arming strobe
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      arm_valid <= 1'b0;
-      arm_idx   <= '0;
-    end else begin
-      arm_valid <= |arm_pop;
-      for (int x = 0; x < NumPatches; x++) begin
-        if (arm_pop[x]) begin
-          arm_idx <= head[x].instr.cond_idx;
-        end
-      end
+  // Send the arming strobes unregistered, so that a conditional decided not
+  // taken at arming releases its patch in the next cycle.
+  always_comb begin
+    arm_valid = arm_pop;
+    for (int x = 0; x < NumPatches; x++) begin
+      arm_idx[x] = head[x].instr.cond_idx;
     end
   end
 

@@ -12,12 +12,17 @@ module lsc_ffwd_checker
     input logic                        push_ok,
     input logic                        push_accept,
     input cond_idx_t                   push_idx,
-    input logic                        arm_valid,
-    input cond_idx_t                   arm_idx,
+    input logic      [ NumPatches-1:0] arm_valid,
+    input cond_idx_t                   arm_idx      [ NumPatches],
     input logic      [        CondW:0] level,
     input logic      [ NumPatches-1:0] release_patch,
     input logic                        cond_valid,
     input logic      [CondEntries-1:0] valid,
+    input logic      [CondEntries-1:0] armed,
+    input logic      [CondEntries-1:0] older        [CondEntries],
+    input logic      [CondEntries-1:0] want_issue,
+    input logic                        issue_load,
+    input cond_idx_t                   issue_idx,
     input cond_idx_t                   beat_idx
 );
 
@@ -70,9 +75,51 @@ module lsc_ffwd_checker
       push_valid && push_accept |-> push_ok && !valid[push_idx])
   else $error("ffwd: push accepted that was refused or into a used entry");
 
-  // Arm only entries in use
-  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> valid[arm_idx])
-  else $error("ffwd: arming entry %0d that is not in use", arm_idx);
+  // Arm only entries in use, and each once
+  for (genvar p = 0; p < NumPatches; p++) begin : g_arm
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arm_valid[p] |-> valid[arm_idx[p]] && !armed[arm_idx[p]])
+    else $error("ffwd: patch %0d arming entry %0d that is not in use or armed", p, arm_idx[p]);
+  end
+
+  longint unsigned push_count;
+  longint unsigned stamp      [CondEntries];
+  logic            order_ok;
+  logic            oldest_ok;
+
+  // Stamp accepted pushes in order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_count <= '0;
+    end else if (push_valid && push_accept) begin
+      stamp[push_idx] <= push_count;
+      push_count <= push_count + 1;
+    end
+  end
+
+  // Compare the age matrix and the issue choice with the push stamps
+  always_comb begin
+    order_ok  = 1'b1;
+    oldest_ok = 1'b1;
+    for (int i = 0; i < CondEntries; i++) begin
+      for (int j = 0; j < CondEntries; j++) begin
+        if (i != j && valid[i] && valid[j] && older[i][j] != (stamp[i] < stamp[j])) begin
+          order_ok = 1'b0;
+        end
+      end
+      if (issue_load && want_issue[i] && stamp[i] < stamp[issue_idx]) begin
+        oldest_ok = 1'b0;
+      end
+    end
+  end
+
+  // Order the entries in use by push
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  else $error("ffwd: age matrix disagrees with the push order");
+
+  // Load the oldest waiting conditional into the issue register
+  assert property (@(posedge clk) disable iff (!rst_n) oldest_ok)
+  else $error("ffwd: entry %0d loaded ahead of an older waiting one", issue_idx);
 
 endmodule
 
@@ -92,5 +139,10 @@ bind lsc_ffwd lsc_ffwd_checker u_checker (
     .release_patch(cond.release_patch),
     .cond_valid   (frame.cond_valid),
     .valid        (valid_q),
+    .armed        (armed_q),
+    .older        (older_q),
+    .want_issue   (want_issue),
+    .issue_load   (port_load && |grant_issue),
+    .issue_idx    (issue_idx),
     .beat_idx     (beat_idx_q)
 );
