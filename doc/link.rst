@@ -510,31 +510,37 @@ What the models leave out
 Counterexamples and tests
 =========================
 
-Each counterexample below was found by a model with one of the first plan's
-rules, or while the model was built, and changed the protocol as stated. Each
-becomes a test with two linked instances or one instance and the neighbor
-model.
+Each counterexample below was found by a model run with one of the first
+plan's rules (the run named in the table), or while the models were built,
+and changed the protocol as stated. Each becomes a test with two linked
+instances, or with one instance and the neighbor model.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Found by
      - Stimulus
      - Expected
    * - ``link_late_partner_round``
-     - A owns a merge of length 3 with B. B's ``DEADLINE`` is later than
-       A's ``DEADLINE`` plus ``LINK_TIMEOUT``, and B reports all rounds clean.
-       Repeat with B reset in merge round 3.
-     - B sends one report per merge round and one for the split. A commits
-       the merge as unreliable and raises the link cause. Before the fix,
-       with erasure notices only, A committed it as reliable.
+     - ``hazard_erasure_notices``
+     - A owns a merge of length 3 with B. B's ``DEADLINE`` is later than A's
+       ``DEADLINE`` plus ``LINK_TIMEOUT``, and a seam word of B is missing in
+       merge round 3. Repeat with no missing word, and with B reset in merge
+       round 3.
+     - B sends one report per merge round and one for the split. In every
+       case A commits the merge as unreliable and raises the link cause.
+       Before the fix, with erasure notices only, A committed the merge as
+       reliable before B's notice of round 3 could arrive.
    * - ``link_stale_ready``
+     - ``hazard_no_epoch``
      - A owns M1 and then M3 on tag 0, B partners both. B's repeated READY
        of M1 crosses A's GO.
      - M3 starts only after B has sent a READY of the toggled epoch for M3,
        both instances start it in the same round, and no link error is
        raised. Before the fix, the stale READY paired M3.
    * - ``link_shared_context_order``
+     - ``hazard_context_order``
      - A owns M1 on patch 1 and partners M2 on patch 2, B the reverse, all on
        context 0 in both instances. Both push M1, its split, then M2 and its
        split.
@@ -542,13 +548,15 @@ model.
        rounds without GO. Before the fix, both partners reserved context 0
        and both owners waited forever.
    * - ``link_split_entry_reserved``
-     - A owns a merge while all other commit entries are busy. After SPLIT-GO
-       a local measure pushed later becomes ready at the next phase 0 and one
-       entry frees.
+     - ``hazard_entry_at_start``
+     - A owns a merge and sends SPLIT-GO while one commit entry is free. A
+       local measure on another patch requests at the next phase 0, when no
+       other entry is free.
      - The split starts on both instances in the promised round, and the
-       measure waits. Before the fix, the measure took the entry and the
-       instances fell out of step.
+       measure waits for an entry. Before the fix, the measure took the entry
+       and the promised split had none.
    * - ``link_hello_after_capture``
+     - ``hazard_cancel_captured``
      - B partners a merge and resets after its READY. A grants, and B's HELLO
        reaches A after A's phase-1 capture of merge round 1.
      - A runs the captured round, splits at the next decision, commits both
@@ -556,18 +564,22 @@ model.
        frame uses it. Before the fix, the HELLO cancelled the captured start
        and the mask frame named a free context.
    * - ``link_go_into_reset``
-     - A grants a merge and B resets before the GO arrives.
+     - ``hazard_no_quiet``
+     - A latches B's READY, B resets, and A grants the merge while B is in
+       reset.
      - B drops the GO in its quiet time and raises no link error. A's merge
        is cancelled or broken and commits as unreliable. After the merge is
        pushed again, both instances run it. Before the fix, B decoded the
        stale GO with no held partner.
    * - ``link_hello_at_phase0``
+     - ``hazard_grant_in_hello_cycle``
      - B resets so that its HELLO is decoded by A in a phase-0 cycle in which
        A holds B's READY for a merge at the head of its queue.
      - A sends no GO and reserves nothing in that cycle, and retires the
        merge with its ID committed as unreliable. Before the fix, A sent GO
        into B's quiet time and started the merge alone.
    * - ``link_report_timeout_tie``
+     - ``hazard_report_timeout_tie``
      - B's read-out closes so that its report is decoded in A's timeout cycle
        (B's deadline ``LINK_TIMEOUT - 3`` cycles after A's), over several
        rounds.
@@ -576,12 +588,14 @@ model.
        which its report arrived, and both settled it, which moved every
        later report onto the wrong round.
    * - ``link_timeout_minimum``
-     - Equal deadlines, ``LINK_TIMEOUT`` of 8, then B's deadline up to 5
+     - ``hazard_timeout_2``
+     - Equal deadlines and ``LINK_TIMEOUT`` of 8, then B's deadline up to 5
        cycles later. A write of 7 to ``LINK_TIMEOUT``.
      - No round is erased and no link cause is raised. The write of 7
        completes with ``pslverr``. A timeout of 2 erased timely reports in
        the model.
    * - ``link_hello_flushes_queue``
+     - ``hazard_short_quiet_no_flush``, ``hazard_quiet_2``
      - B resets while A's control queue for the link holds several beats
        (GO and READY of other tags behind report beats).
      - None of A's queued beats reaches B after its quiet time, and B raises
@@ -589,14 +603,17 @@ model.
        outlived a quiet time of 6 cycles in the model, and a quiet time of 2
        let a beat through even with it.
    * - ``link_split_report_at_hello``
+     - pipeline model, first version
      - A resets after B's split round has ended and before B's split report
        is sent.
      - B drops the report and frees its context and patch at the HELLO. A
-       later merge on that context proceeds. The first model left B waiting
-       forever.
+       later merge on that context proceeds. The first version of the rule
+       left B waiting forever.
    * - ``link_reset_loses_newest``
+     - message model, first version
      - B resets in the cycle in which a report enters its transmit register,
        with an earlier report on the wire.
      - A receives the earlier report and not the later one, and settles the
-       later round at its timeout. The model first allowed the older beat to
-       be lost, which no reset can do.
+       later round at its timeout. The first model let a reset lose an older
+       beat and keep a newer one, which the link cannot do, and the rule
+       that only the newest beats are lost comes from it.
