@@ -15,6 +15,7 @@ module lsc_dec_bfm
   import lsc_tb_pkg::*;
 (
     input  logic          clk,
+    input  logic          rst_n,
     input  longint        cycle,
     input  logic          ev_tvalid,
     output logic          ev_tready,
@@ -86,9 +87,10 @@ module lsc_dec_bfm
     end
   end
 
-  // Record transfers
+  // Record transfers, and drop a frame cut short by reset
   always @(posedge clk) begin
-    if (ev_tvalid === 1'b1 && ev_tready === 1'b1) begin
+    if (rst_n !== 1'b1) current.delete();
+    else if (ev_tvalid === 1'b1 && ev_tready === 1'b1) begin
       current.push_back(ev_tdata);
       if (ev_tlast === 1'b1) begin
         event_frames.push_back(current);

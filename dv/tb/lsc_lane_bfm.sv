@@ -4,13 +4,14 @@
 //   set_seed(input logic [63:0] seed)
 //   send_words(input int tag, input logic [63:0] words, input logic [15:0] results[64])
 //   send_beat(input int lane, input logic [31:0] beat)
+//   queue_beat_at(input int lane, input logic [31:0] beat, input longint cycle)
 //   send_beat_at(input int lane, input logic [31:0] beat, input longint cycle)
 //   wait_idle()
 //
-// send_words spreads the chosen words over the four lanes in a random order and
-// returns when every beat was accepted. A lane holds a beat until it is taken.
-// send_beat_at presents its beat in the given cycle of the testbench counter,
-// ahead of any queued beat on that lane.
+// send_words deals the chosen words to the four lanes in turn, in a random
+// order, and returns when every beat was accepted. A lane holds a beat until
+// it is taken. A timed beat goes out in its cycle of the testbench counter,
+// and no other beat uses its lane while it waits.
 
 module lsc_lane_bfm
   import lsc_tb_pkg::*;
@@ -22,25 +23,23 @@ module lsc_lane_bfm
     output logic   [NumReadoutLanes-1:0][31:0] tdata
 );
 
+  localparam int ShowingNone = 0;
+  localparam int ShowingQueued = 1;
+  localparam int ShowingTimed = 2;
+
   int idle_percent;
   logic [63:0] rng;
   logic [31:0] pending[NumReadoutLanes][$];
-  logic [31:0] forced_beat[NumReadoutLanes];
-  longint forced_cycle[NumReadoutLanes];
-  bit forced[NumReadoutLanes];
-  bit showing_forced[NumReadoutLanes];
-  bit presented[NumReadoutLanes];
+  logic [31:0] timed_beat[NumReadoutLanes][$];
+  longint timed_cycle[NumReadoutLanes][$];
+  int showing[NumReadoutLanes];
   longint unsigned beats_sent;
 
   initial begin
     tvalid = '0;
     tdata = '0;
     rng = 64'h1A9E_0000_0000_0001;
-    for (int lane = 0; lane < NumReadoutLanes; lane++) begin
-      forced[lane] = 1'b0;
-      showing_forced[lane] = 1'b0;
-      presented[lane] = 1'b0;
-    end
+    for (int lane = 0; lane < NumReadoutLanes; lane++) showing[lane] = ShowingNone;
   end
 
   task automatic set_idle(input int percent);
@@ -56,29 +55,34 @@ module lsc_lane_bfm
     for (int lane = 0; lane < NumReadoutLanes; lane++) begin
       if (tvalid[lane] === 1'b1 && tready[lane] === 1'b1) begin
         beats_sent++;
-        presented[lane] = 1'b0;
-        if (showing_forced[lane]) forced[lane] = 1'b0;
-        else void'(pending[lane].pop_front());
+        if (showing[lane] == ShowingTimed) begin
+          void'(timed_beat[lane].pop_front());
+          void'(timed_cycle[lane].pop_front());
+        end else if (showing[lane] == ShowingQueued) begin
+          void'(pending[lane].pop_front());
+        end
+        showing[lane] = ShowingNone;
       end
     end
   end
 
-  // Present the next beat on every lane
+  // Present the next beat on every lane that is not holding one
   always @(negedge clk) begin
     for (int lane = 0; lane < NumReadoutLanes; lane++) begin
-      if (presented[lane]) continue;
-      showing_forced[lane] = 1'b0;
-      if (forced[lane] && cycle >= forced_cycle[lane]) begin
-        tvalid[lane] = 1'b1;
-        tdata[lane] = forced_beat[lane];
-        showing_forced[lane] = 1'b1;
-        presented[lane] = 1'b1;
-      end else if (pending[lane].size() > 0 && !forced[lane] && !rng_percent(
-              rng, idle_percent
-          )) begin
-        tvalid[lane] = 1'b1;
-        tdata[lane] = pending[lane][0];
-        presented[lane] = 1'b1;
+      if (showing[lane] != ShowingNone) continue;
+      if (timed_beat[lane].size() > 0) begin
+        if (cycle >= timed_cycle[lane][0]) begin
+          tvalid[lane]  = 1'b1;
+          tdata[lane]   = timed_beat[lane][0];
+          showing[lane] = ShowingTimed;
+        end else begin
+          tvalid[lane] = 1'b0;
+          tdata[lane]  = '0;
+        end
+      end else if (pending[lane].size() > 0 && !rng_percent(rng, idle_percent)) begin
+        tvalid[lane]  = 1'b1;
+        tdata[lane]   = pending[lane][0];
+        showing[lane] = ShowingQueued;
       end else begin
         tvalid[lane] = 1'b0;
         tdata[lane]  = '0;
@@ -92,7 +96,7 @@ module lsc_lane_bfm
       @(posedge clk);
       busy = 1'b0;
       for (int lane = 0; lane < NumReadoutLanes; lane++)
-      if (pending[lane].size() > 0 || forced[lane]) busy = 1'b1;
+      if (pending[lane].size() > 0 || timed_beat[lane].size() > 0) busy = 1'b1;
     end while (busy);
   endtask
 
@@ -109,11 +113,8 @@ module lsc_lane_bfm
       order[i] = order[j];
       order[j] = swap;
     end
-    foreach (order[i]) begin
-      int lane;
-      lane = rng_below(rng, NumReadoutLanes);
-      pending[lane].push_back(readout_beat(tag, order[i], results[order[i]]));
-    end
+    foreach (order[i])
+      pending[i%NumReadoutLanes].push_back(readout_beat(tag, order[i], results[order[i]]));
     wait_idle();
   endtask
 
@@ -122,12 +123,14 @@ module lsc_lane_bfm
     wait_idle();
   endtask
 
+  task automatic queue_beat_at(input int lane, input logic [31:0] beat, input longint at_cycle);
+    timed_beat[lane].push_back(beat);
+    timed_cycle[lane].push_back(at_cycle);
+  endtask
+
   task automatic send_beat_at(input int lane, input logic [31:0] beat, input longint at_cycle);
-    while (forced[lane]) @(posedge clk);
-    forced_beat[lane] = beat;
-    forced_cycle[lane] = at_cycle;
-    forced[lane] = 1'b1;
-    while (forced[lane]) @(posedge clk);
+    queue_beat_at(lane, beat, at_cycle);
+    wait_idle();
   endtask
 
 endmodule

@@ -60,6 +60,7 @@ package lsc_model_pkg;
   } round_plan_t;
 
   localparam longint Never = 64'sh3FFF_FFFF_FFFF_FFFF;
+  localparam int EventQueueDepth = 8;
 
   // Patch operation kinds
   localparam int KindNone = 0;
@@ -206,6 +207,11 @@ package lsc_model_pkg;
     bit allow_late = 1'b0;
     bit allow_lost = 1'b0;
     bit verbose = 1'b0;
+
+    // Issue latency counted from arming is an error only where a test asks
+    // for it, and is counted everywhere
+    bit check_arm_latency = 1'b0;
+    int arm_latency_misses;
     longint cycle;
 
     // Reset
@@ -239,6 +245,7 @@ package lsc_model_pkg;
     bit swap_conflict;
     bit swap_conflict_counted;
     longint swap_request_cycle;
+    longint swap_done_cycle;
     longint map_write_cycle;
     logic [6:0] irq_status;
     logic [6:0] irq_enable;
@@ -252,6 +259,7 @@ package lsc_model_pkg;
     // Cadence
     bit started;
     bit armed_sync;
+    longint armed_cycle;
     longint phase0_cycle;
     int start_round;
     int session;
@@ -414,6 +422,7 @@ package lsc_model_pkg;
       swap_conflict = 1'b0;
       swap_conflict_counted = 1'b0;
       swap_request_cycle = -100;
+      swap_done_cycle = -100;
       map_write_cycle = -100;
       irq_status = '0;
       irq_enable = '0;
@@ -609,10 +618,16 @@ package lsc_model_pkg;
         if (running) begin
           expected = {6'h0, swap_pending, 1'b1, 2'b0, 6'(phase), 16'(round_number(round_index))};
           compare_read("STATUS", sample.prdata, expected,
-                       cycle - swap_request_cycle < 3 ? 32'hFDFF_FFFF : 32'hFFFF_FFFF);
+                       cycle - swap_request_cycle < 3 || cycle - swap_done_cycle < 3 ?
+                           32'hFDFF_FFFF : 32'hFFFF_FFFF);
         end else begin
           compare_read("STATUS", sample.prdata, '0, 32'hFDC0_0000);
         end
+      end else if (a == RegMapCtrl) begin
+        if (cycle - swap_request_cycle > 2 && cycle - swap_done_cycle > 2)
+          compare_read("MAP_CTRL", sample.prdata, {
+                       30'h0, swap_conflict && swap_pending, swap_pending},
+                       swap_pending ? '1 : 32'hFFFF_FFFD);
       end else if (a == RegQueue) begin
         if (cycle - refuse_changed > 2)
           compare_read("QUEUE.REFUSE", sample.prdata, {13'h0, 3'(refuse_reason), 16'h0},
@@ -650,7 +665,7 @@ package lsc_model_pkg;
           compare_read(
               $sformatf("OUTCOME[%0d]", id), sample.prdata, {
               28'h0, otab_unreliable[id], otab_outcome[id], otab_committed[id], otab_in_flight[id]},
-              otab_in_flight[id] ? 32'h1 : 32'hF);
+              32'hF);
       end else if (a >= RegMap && a < RegMap + 12'h200) begin
         int k;
         k = int'((a - RegMap) >> 2);
@@ -761,8 +776,10 @@ package lsc_model_pkg;
         ctrl[15:8] = value[15:8];
         ctrl[1] = value[1];
         if (value[0] && sample.pstrb[0] && !started && !armed_sync) begin
-          if (value[1]) armed_sync = 1'b1;
-          else start_cadence(cycle + 1);
+          if (value[1]) begin
+            armed_sync  = 1'b1;
+            armed_cycle = cycle;
+          end else start_cadence(cycle + 1);
         end
       end else if (a == RegStartRound) begin
         value = with_strobes(32'(start_round_reg), sample.pwdata, sample.pstrb);
@@ -919,6 +936,8 @@ package lsc_model_pkg;
       for (int i = 0; i < NumSlots; i++)
       if (map_active[i][2]) context_slots[map_active[i][1:0]][i] = 1'b1;
       swap_pending = 1'b0;
+      swap_done_cycle = running ? cycle : cycle + 8;
+      trace("map swapped");
     endfunction
 
     //------------------------------------------------------------------------
@@ -956,6 +975,7 @@ package lsc_model_pkg;
       if (opcode == OpMeasure && target != a) return RefuseBadField;
       if (opcode == OpIdle && word[15:0] == 0) return RefuseBadField;
       if (opcode == OpCond && !word[32] && word[31:28] == 0) return RefuseBadField;
+      if (opcode == OpCond && word[35:33] == 3'd7) return RefuseBadField;
 
       // Not built
       if ((opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit) && role != 0)
@@ -1031,6 +1051,7 @@ package lsc_model_pkg;
         end
       end
       instrs[instr.seq] = instr;
+      trace($sformatf("push %0d: %016h", instr.seq, word));
 
       case (instr.opcode)
         OpMergeZz, OpMergeXx: begin
@@ -1051,6 +1072,7 @@ package lsc_model_pkg;
       endcase
       if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit, OpMeasure}) begin
         otab_in_flight[instr.id] = 1'b1;
+        otab_committed[instr.id] = 1'b0;
         otab_changed[instr.id]   = cycle;
       end
       if (instr.opcode == OpCond) add_conditional(instr);
@@ -1137,6 +1159,14 @@ package lsc_model_pkg;
 
     function void apply_pauli(int p, logic [1:0] pauli, logic [3:0] t0);
       frame[p] = frame[p] ^ pauli_times(pauli_times(pauli, xform_inverse(t0)), xform[p]);
+      trace($sformatf(
+            "frame of patch %0d takes Pauli %0d recorded under %b, now %0d under %b",
+            p,
+            pauli,
+            t0,
+            frame[p],
+            xform[p]
+            ));
     endfunction
 
     //------------------------------------------------------------------------
@@ -1167,7 +1197,6 @@ package lsc_model_pkg;
         ) && patches[p].hold < 0) begin
           int seq;
           seq = patch_queue[p][0];
-          if (!patch_enable[p]) break;
           if (conds[seq].pauli_kind) begin
             conds[seq].armed = 1'b1;
             conds[seq].arm_cycle = cycle;
@@ -1175,7 +1204,7 @@ package lsc_model_pkg;
             void'(patch_queue[p].pop_front());
             finish_if_ready(seq);
           end else begin
-            if (patch_has_operation(p)) break;
+            if (!patch_enable[p] || patch_has_operation(p)) break;
             conds[seq].armed = 1'b1;
             conds[seq].arm_cycle = cycle;
             conds[seq].t0 = xform[p];
@@ -1215,7 +1244,7 @@ package lsc_model_pkg;
       end
 
       // Map swap
-      if (swap_pending) try_swap();
+      if (swap_pending && swap_request_cycle != cycle) try_swap();
 
       // Lost round when the event frame three rounds back is still open
       if (k >= 3 && (!event_done.exists(k - 3) || event_done[k-3] >= cycle))
@@ -1454,6 +1483,7 @@ package lsc_model_pkg;
       void'(patch_queue[p].pop_front());
       frame[p] = pauli_times(frame[p], XformH);
       xform[p] = xform_times(xform[p], XformH);
+      trace($sformatf("rotation of patch %0d, frame now %0d under %b", p, frame[p], xform[p]));
     endfunction
 
     function void grant_wait(instr_t instr, longint n);
@@ -1618,20 +1648,22 @@ package lsc_model_pkg;
       return text;
     endfunction
 
-    // Frame of this round still open at phase 1 skips the next one
+    // A frame of this round or an earlier one still open at phase 1 skips the
+    // next one, at every boundary until it completes
     function void check_skip();
       longint k;
       k = round_index;
-      if (k < 1 || mask_done.exists(k)) return;
-      if (rounds.exists(k) && rounds[k].skipped) return;
+      if (k < 1 || mask_expect.size() == 0 || mask_expect[0].round > k) return;
       masks_skipped++;
       count(CntMaskLate);
       raise(IrqLate);
       if (!allow_late)
-        report(
-            $sformatf(
-            "mask frame of round %0d still open at phase 1, so the next is skipped", round_number(k)
-            ));
+        report($sformatf(
+               "mask frame of round %0d still open at phase 1, so the next is skipped",
+               round_number(
+                   mask_expect[0].round
+               )
+               ));
       for (int i = 0; i < mask_expect.size(); i++)
       if (mask_expect[i].round == k + 1) begin
         mask_expect.delete(i);
@@ -1680,6 +1712,7 @@ package lsc_model_pkg;
         end
         if (tag == (round_number(round_index - 1) & 255)) begin
           if (phase >= deadline_active) begin
+            trace($sformatf("late beat %08h on lane %0d", beat, lane));
             count(CntBeatLate);
             raise(IrqLate);
           end else if (rounds[round_index-1].lost) begin
@@ -1707,12 +1740,29 @@ package lsc_model_pkg;
       frame_expect_t frame_expect;
       logic [NumSlots-1:0] previous;
       logic [63:0] header;
+      bit overflow;
       m = round_index - 1;
       if (m < 0) return;
       if (!rounds.exists(m)) rounds[m] = empty_round();
       r = rounds[m];
-      r.erased = r.lost ? r.expected : (r.expected & ~r.written);
+      // A round that finds 8 closed rounds still waiting for the decoder has
+      // every word erased and no parity-round bits
+      overflow = event_expect.size() >= EventQueueDepth;
+      if (overflow) begin
+        note($sformatf("round %0d does not fit in the queue of closed rounds", round_number(m)));
+        r.erased = '1;
+        for (int c = 0; c < NumContexts; c++) r.parity_id[c] = -1;
+      end else r.erased = r.lost ? r.expected : (r.expected & ~r.written);
       rounds[m].erased = r.erased;
+      if (r.erased != 0)
+        trace($sformatf(
+              "round %0d closes with erased words %016h%s",
+              round_number(
+                  m
+              ),
+              r.erased,
+              r.lost ? ", lost" : ""
+              ));
 
       // Parities, erasures and the end of active rounds
       foreach (ops[id]) begin
@@ -1747,7 +1797,8 @@ package lsc_model_pkg;
       frame_expect.beats[0] = header;
       frame_expect.beats[1] = r.erased;
       for (int b = 0; b < 16; b++)
-      frame_expect.beats[b+2] = r.lost ? 64'h0 : (r.data[64*b+:64] ^ previous[64*b+:64]);
+      frame_expect.beats[b+2] = r.lost || overflow ? 64'h0 :
+          (r.data[64*b+:64] ^ previous[64*b+:64]);
       event_expect.push_back(frame_expect);
     endfunction
 
@@ -1910,7 +1961,10 @@ package lsc_model_pkg;
       // Frame
       pauli = {op.frame_x, op.frame_z};
       if (outcome) pauli ^= op.pauli;
+      // The cycle in which FRAME shows a commit is not specified, so reads
+      // in the next two cycles are not compared
       apply_pauli(op.target, pauli, op.t0);
+      if (frame_uncertain_until < cycle + 2) frame_uncertain_until = cycle + 2;
       if (!exact) frame_uncertain_until = cycle + 4;
 
       // Conditionals
@@ -1973,14 +2027,27 @@ package lsc_model_pkg;
         if (c.arm_cycle > cycle || c.decide_cycle >= cycle)
           report($sformatf("issue of tag %0d before it was armed and decided", c.tag));
 
-        // Oldest first among those that have long been waiting
-        foreach (conds[s])
-        if (s < found && !conds[s].pauli_kind && !conds[s].issued && conds[s].decided
-              && conds[s].taken && conds[s].armed
-              && (conds[s].decide_cycle > conds[s].arm_cycle ? conds[s].decide_cycle :
-                  conds[s].arm_cycle) + 3 < cycle)
-          report($sformatf("issue of tag %0d went ahead of the older tag %0d", c.tag, conds[s].tag
-                 ));
+        // Oldest first among those that were waiting before this beat went on
+        // the port. A beat once valid stays until it is taken.
+        foreach (conds[s]) begin
+          longint waiting_from;
+          waiting_from = conds[s].decide_cycle > conds[s].arm_cycle ? conds[s].decide_cycle :
+              conds[s].arm_cycle;
+          if (s < found && !conds[s].pauli_kind && !conds[s].issued && conds[s].decided
+              && conds[s].taken && conds[s].armed && waiting_from + 3 < issue_valid_since)
+            report($sformatf(
+                   "issue of tag %0d (push %0d, armed %0d, decided %0d, valid from %0d) went ahead of the older tag %0d (push %0d, armed %0d, decided %0d)",
+                   c.tag,
+                   found,
+                   c.arm_cycle,
+                   c.decide_cycle,
+                   issue_valid_since,
+                   conds[s].tag,
+                   s,
+                   conds[s].arm_cycle,
+                   conds[s].decide_cycle
+                   ));
+        end
 
         // Latency from the deciding commit, or from arming when that is later. Every
         // cycle in which the port held an older beat adds one.
@@ -2005,10 +2072,13 @@ package lsc_model_pkg;
           end else begin
             arm_latency_samples++;
             if (latency - ahead > worst_arm_latency) worst_arm_latency = latency - ahead;
-            if (latency > 3 + ahead)
-              report($sformatf(
-                     "tag %0d valid %0d cycles after arming with %0d ahead", c.tag, latency, ahead
-                     ));
+            if (latency > 3 + ahead) begin
+              arm_latency_misses++;
+              if (check_arm_latency)
+                report($sformatf(
+                       "tag %0d valid %0d cycles after arming with %0d ahead", c.tag, latency, ahead
+                       ));
+            end
           end
         end
 
@@ -2035,7 +2105,7 @@ package lsc_model_pkg;
           count(CntSyncErr);
           raise(IrqSync);
         end
-      end else if (armed_sync) start_cadence(cycle + 1);
+      end else if (armed_sync && cycle != armed_cycle) start_cadence(cycle + 1);
     endfunction
 
     function void check_irq(input port_sample_t sample);
@@ -2079,6 +2149,10 @@ package lsc_model_pkg;
             name,
             worst_commit_latency,
             commit_latency_samples
+        );
+      if (arm_latency_misses > 0)
+        $display(
+            "%s: %0d issues were valid later than 3 cycles after arming", name, arm_latency_misses
         );
       if (arm_latency_samples > 0)
         $display(

@@ -15,6 +15,7 @@ module lsc_seq_bfm
   import lsc_tb_pkg::*;
 (
     input  logic          clk,
+    input  logic          rst_n,
     input  longint        cycle,
     input  logic          mask_tvalid,
     output logic          mask_tready,
@@ -74,9 +75,12 @@ module lsc_seq_bfm
     iss_tready  = !issue_stalled && !rng_percent(rng, issue_backpressure);
   end
 
-  // Record transfers
+  // Record transfers, and drop a frame cut short by reset
   always @(posedge clk) begin
-    if (mask_tvalid === 1'b1 && mask_tready === 1'b1) begin
+    if (rst_n !== 1'b1) begin
+      current.delete();
+      valid_seen = 1'b0;
+    end else if (mask_tvalid === 1'b1 && mask_tready === 1'b1) begin
       current.push_back(mask_tdata);
       if (mask_tlast === 1'b1) begin
         mask_frames.push_back(current);
@@ -84,11 +88,11 @@ module lsc_seq_bfm
         current.delete();
       end
     end
-    if (iss_tvalid === 1'b1 && !valid_seen) begin
+    if (rst_n === 1'b1 && iss_tvalid === 1'b1 && !valid_seen) begin
       valid_seen  = 1'b1;
       valid_since = cycle;
     end
-    if (iss_tvalid === 1'b1 && iss_tready === 1'b1) begin
+    if (rst_n === 1'b1 && iss_tvalid === 1'b1 && iss_tready === 1'b1) begin
       issues.push_back(iss_tdata);
       issue_cycle.push_back(cycle);
       issue_valid_cycle.push_back(valid_since);

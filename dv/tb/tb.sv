@@ -205,6 +205,7 @@ module tb;
 
   lsc_seq_bfm seq_a (
       .clk        (clk),
+      .rst_n      (rst_n_a),
       .cycle      (cycle),
       .mask_tvalid(mask_tvalid[0]),
       .mask_tready(mask_tready[0]),
@@ -217,6 +218,7 @@ module tb;
 
   lsc_seq_bfm seq_b (
       .clk        (clk),
+      .rst_n      (rst_n_b),
       .cycle      (cycle),
       .mask_tvalid(mask_tvalid[1]),
       .mask_tready(mask_tready[1]),
@@ -229,6 +231,7 @@ module tb;
 
   lsc_dec_bfm dec_a (
       .clk       (clk),
+      .rst_n     (rst_n_a),
       .cycle     (cycle),
       .ev_tvalid (ev_tvalid[0]),
       .ev_tready (ev_tready[0]),
@@ -241,6 +244,7 @@ module tb;
 
   lsc_dec_bfm dec_b (
       .clk       (clk),
+      .rst_n     (rst_n_b),
       .cycle     (cycle),
       .ev_tvalid (ev_tvalid[1]),
       .ev_tready (ev_tready[1]),

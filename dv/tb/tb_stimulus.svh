@@ -142,6 +142,17 @@ task automatic send_words(input int side, input int tag, input logic [63:0] word
   else lanes_b.send_words(tag, words, results);
 endtask
 
+task automatic queue_beat_at(input int side, input int lane, input logic [31:0] beat,
+                             input longint at_cycle);
+  if (side == 0) lanes_a.queue_beat_at(lane, beat, at_cycle);
+  else lanes_b.queue_beat_at(lane, beat, at_cycle);
+endtask
+
+task automatic wait_lanes(input int side);
+  if (side == 0) lanes_a.wait_idle();
+  else lanes_b.wait_idle();
+endtask
+
 task automatic send_beat_at(input int side, input int lane, input logic [31:0] beat,
                             input longint at_cycle);
   if (side == 0) lanes_a.send_beat_at(lane, beat, at_cycle);
@@ -376,18 +387,12 @@ task automatic send_readout(input int side, input longint index);
   first_cycle = model[side].phase0_cycle + (index + 1) * RoundCycles;
   for (int w = 0, lane = 0; w < NumWords; w++)
     if (hook.at_edge[w] || hook.late[w]) begin
-      automatic int beat_lane = lane;
-      automatic
-      longint
-      at_cycle = first_cycle + model[side].deadline_active
-            + (hook.at_edge[w] ? -1 : hook.late_phase);
-      automatic logic [31:0] beat = readout_beat(tag, w, results[w]);
-      fork
-        send_beat_at(side, beat_lane, beat, at_cycle);
-      join_none
+      queue_beat_at(
+          side, lane, readout_beat(tag, w, results[w]),
+          first_cycle + model[side].deadline_active + (hook.at_edge[w] ? -1 : hook.late_phase));
       lane = (lane + 1) % NumReadoutLanes;
     end
-  wait fork;
+  wait_lanes(side);
 endtask
 
 task automatic readout_driver(input int side);
