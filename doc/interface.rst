@@ -160,12 +160,17 @@ Ports
 Reset
 =====
 
-While ``rst_n`` is low, and in the first cycle after it returns high, every
+While ``rst_n`` is low, and in the cycle in which it returns high, every
 ``tready`` output and ``pready`` are low, and every ``tvalid`` output,
 ``east_tx_valid``, ``west_tx_valid``, ``pslverr`` and ``irq`` are low. From the
-second cycle after reset every input stream is accepted at full rate
-(``ro_tready`` and ``cor_tready`` stay high) and every APB access completes
-with no wait state.
+first rising edge at which ``rst_n`` is sampled high, every input stream is
+accepted at full rate (``ro_tready`` and ``cor_tready`` stay high) and every
+APB access completes with no wait state.
+
+An APB access whose setup phase falls while ``rst_n`` is low is held by
+``pready`` and is not performed. It completes in the first cycle in which
+``pready`` is high, with ``pslverr`` high and read data 0, and a write changes
+nothing.
 
 A reset clears all control state of the instance: the cadence stops, the
 instruction queue, commit entries, conditionals, outcome table, outcome log,
