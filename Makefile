@@ -346,3 +346,10 @@ $(COVERAGE_BIN): FORCE
 		-Mdir $(@D) -o $(@F) > $(COVERAGE_BUILD)/build.log 2>&1 \
 		|| { tail -n 20 $(COVERAGE_BUILD)/build.log; \
 			echo "coverage: the Verilator build failed, see $(COVERAGE_BUILD)/build.log"; exit 1; }
+
+# Link protocol models, run outside the per-change checks
+
+.PHONY: model
+
+model:
+	@bash formal/link/run.sh
