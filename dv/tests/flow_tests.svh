@@ -855,6 +855,50 @@ task automatic test_lost_round();
 endtask
 
 //--------------------------------------------------------------------------
+// A decoder stall longer than the queue of closed rounds
+//--------------------------------------------------------------------------
+
+// With the event stream held for twelve rounds, rounds that close while 8
+// rounds still wait come out with every word erased and no parity bits
+task automatic long_stall_side(input int side);
+  int full_frames;
+  model[side].allow_lost = 1'b1;
+  push(side, instr_merge(OpMergeZz, 0, 1, 0, 1, 0, PauliX));
+  push(side, instr_split(0, 1, 0, 2, 1, PauliZ));
+  intend_random(side, 1, merge_rounds(side, 0, 1));
+  intend_random(side, 2, 1);
+  while (model[side].operations_open() > 0 || model[side].queued_instructions() > 0) @(posedge clk);
+  wait_phase_window(side, 20, 30);
+  if (side == 0) dec_a.stall_events(1'b1);
+  else dec_b.stall_events(1'b1);
+  wait_cycles(12 * RoundCycles);
+  if (side == 0) dec_a.stall_events(1'b0);
+  else dec_b.stall_events(1'b0);
+  wait_cycles(4 * RoundCycles);
+  push(side, instr_merge(OpMergeXx, 0, 1, 0, 3, 1, PauliZ));
+  push(side, instr_split(0, 1, 0, 4, 0, PauliX));
+  intend_random(side, 3, merge_rounds(side, 0, 1));
+  intend_random(side, 4, 1);
+  settle(side, 40);
+  full_frames = 0;
+  for (int i = 0; i < event_frame_count(side); i++)
+    if ((side == 0 ? dec_a.event_frames[i][1] : dec_b.event_frames[i][1]) == '1) full_frames++;
+  $display("%s: block %0d saw %0d lost rounds, %0d of them with every word erased", test_name,
+           side, model[side].rounds_lost, full_frames);
+  if (full_frames == 0)
+    fail($sformatf("block %0d: no round came out with every word erased", side));
+endtask
+
+task automatic test_long_stall();
+  prepare_blocks(0);
+  run_blocks();
+  fork
+    long_stall_side(0);
+    long_stall_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
 // Readout beats that the block must drop or count
 //--------------------------------------------------------------------------
 
@@ -1416,6 +1460,7 @@ task automatic run_flow_test(input string name, output bit found);
     "map_swap": test_map_swap();
     "patch_table": test_patch_table();
     "pauli_after_gate": test_pauli_after_gate();
+    "long_stall": test_long_stall();
     default: found = 1'b0;
   endcase
 endtask
