@@ -216,6 +216,7 @@ package lsc_model_pkg;
 
     // Reset
     bit in_reset;
+    bit setup_in_reset;
     longint reset_release;
 
     // Registers
@@ -493,6 +494,7 @@ package lsc_model_pkg;
         if (in_reset) check_quiet_outputs(sample, "in reset");
         else reset_state();
         in_reset = 1'b1;
+        setup_in_reset = sample.psel === 1'b1;
         reset_release = Never;
         return;
       end
@@ -509,6 +511,19 @@ package lsc_model_pkg;
       if (running) begin
         round_index = round_index_of(cycle);
         phase = phase_of(cycle);
+      end
+
+      // Access set up in reset, which ends with an error and does nothing
+      if (setup_in_reset && sample.psel !== 1'b1) setup_in_reset = 1'b0;
+      if (setup_in_reset && sample.penable === 1'b1 && sample.pready === 1'b1) begin
+        if (sample.pslverr !== 1'b1 || (sample.pwrite !== 1'b1 && sample.prdata !== '0))
+          report($sformatf(
+                 "access set up in reset ended with pslverr %b and read data %08h",
+                 sample.pslverr,
+                 sample.prdata
+                 ));
+        setup_in_reset = 1'b0;
+        sample.psel = 1'b0;
       end
 
       // Observations against the state at the start of the cycle
