@@ -244,21 +244,21 @@ module lsc_regs
 
   // The bus holds the request from the setup phase to the end of the access,
   // so it is decoded and captured in the setup phase. This keeps paddr and
-  // pwdata off the paths to pslverr and prdata. A setup phase in the last
-  // reset cycle is still captured, so its access completes after reset.
+  // pwdata off the paths to pslverr and prdata. A setup phase in reset is
+  // captured as no register, so its access ends with an error after reset.
   always_ff @(posedge clk) begin
-    if (setup) begin
-      reg_sel <= decode_sel;
-      counter_sel <= counter_offset[CounterW-1:0];
-      patch_sel <= patch_offset[1+:PatchW];
-      index <= paddr[2+:OpIdW];
-      request_write <= pwrite;
-    end else if (!rst_n) begin
+    if (!rst_n) begin
       reg_sel <= RegNone;
       counter_sel <= '0;
       patch_sel <= '0;
       index <= '0;
       request_write <= 1'b0;
+    end else if (setup) begin
+      reg_sel <= decode_sel;
+      counter_sel <= counter_offset[CounterW-1:0];
+      patch_sel <= patch_offset[1+:PatchW];
+      index <= paddr[2+:OpIdW];
+      request_write <= pwrite;
     end
   end
 

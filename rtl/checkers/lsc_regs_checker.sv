@@ -13,6 +13,7 @@ module lsc_regs_checker
     input logic [               3:0] pstrb,
     input logic                      pready,
     input logic                      pslverr,
+    input logic [              31:0] prdata,
     input logic                      irq,
     input logic [     NumCauses-1:0] irq_status,
     input logic [     NumCauses-1:0] irq_enable,
@@ -28,6 +29,7 @@ module lsc_regs_checker
   logic [48:0] request_q;
   logic        setup_q;
   logic        waiting_q;
+  logic        reset_setup_q;
 
   // Remember the previous bus cycle, forgetting a transfer cut by reset
   assign request = {paddr, pwrite, pwdata, pstrb};
@@ -36,6 +38,15 @@ module lsc_regs_checker
     request_q <= request;
     setup_q   <= rst_n && psel && !penable;
     waiting_q <= rst_n && psel && penable && !pready;
+  end
+
+  // Remember an access set up in reset until it ends
+  always_ff @(posedge clk) begin
+    if (psel && !penable && !rst_n) begin
+      reset_setup_q <= 1'b1;
+    end else if (!psel || (penable && pready)) begin
+      reset_setup_q <= 1'b0;
+    end
   end
 
   // Follow a setup phase with an access phase of the same transfer
@@ -61,6 +72,11 @@ module lsc_regs_checker
 
   assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && !irq)
   else $error("apb: bus not held in the cycle after reset");
+
+  // End an access set up in reset with an error and no data
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_setup_q && psel && penable && pready |-> pslverr && prdata == '0)
+  else $error("apb: access set up in reset was performed");
 
   // Report errors only in a completing access
   assert property (@(posedge clk) pslverr |-> psel && penable && pready)
@@ -94,6 +110,7 @@ bind lsc_regs lsc_regs_checker u_checker (
     .pstrb     (pstrb),
     .pready    (pready),
     .pslverr   (pslverr),
+    .prdata    (prdata),
     .irq       (irq),
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q),
