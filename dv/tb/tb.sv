@@ -351,6 +351,16 @@ module tb;
     if (finishing) return;
     finishing = 1'b1;
     for (int side = 0; side < NumBlocks; side++) model[side].report_summary();
+
+    // Report the seam parity latency that the design's checkers measured
+    $display(
+        "dut_a: seam parity closed at most %0d edges after its last seam beat, over %0d parities",
+        dut_a.u_parity.u_parity_checker.worst_latency,
+        dut_a.u_parity.u_parity_checker.latency_count);
+    $display(
+        "dut_b: seam parity closed at most %0d edges after its last seam beat, over %0d parities",
+        dut_b.u_parity.u_parity_checker.worst_latency,
+        dut_b.u_parity.u_parity_checker.latency_count);
     mismatches = tb_errors + model[0].errors + model[1].errors;
     $display("%s: %0d cycles, %0d testbench errors, %0d model mismatches", test_name, cycle,
              tb_errors, model[0].errors + model[1].errors);
