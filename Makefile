@@ -353,3 +353,13 @@ $(COVERAGE_BIN): FORCE
 
 model:
 	@bash formal/link/run.sh
+
+# Formal proofs
+
+.PHONY: formal
+
+# Prove the commit and feed-forward properties at full size, and reach their
+# cover points. It runs outside the per-change checks.
+formal:
+	@$(call need,sby yosys bitwuzla)
+	@FORMAL_BUILD=$(BUILD)/formal formal/sby/run.sh

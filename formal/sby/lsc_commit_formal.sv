@@ -1,0 +1,398 @@
+// Commit unit proof harness
+
+module lsc_commit_formal
+  import lsc_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input session_t                  session,
+    input logic     [    NumCtx-1:0] alloc_valid,
+    input entry_t   [    NumCtx-1:0] alloc_entry,
+    input op_id_t   [    NumCtx-1:0] alloc_op_id,
+    input patch_t   [    NumCtx-1:0] alloc_target,
+    input pauli_t   [    NumCtx-1:0] alloc_pauli,
+    input logic     [    NumCtx-1:0] par_valid,
+    input entry_t   [    NumCtx-1:0] par_entry,
+    input logic     [    NumCtx-1:0] par_value,
+    input logic     [    NumCtx-1:0] par_erased,
+    input round_t   [    NumCtx-1:0] par_round,
+    input logic     [    NumCtx-1:0] era_valid,
+    input entry_t   [    NumCtx-1:0] era_entry,
+    input logic     [    NumCtx-1:0] end_valid,
+    input entry_t   [    NumCtx-1:0] end_entry,
+    input xform_t   [NumPatches-1:0] xform,
+    input op_id_t   [           3:0] otab_id,
+    input logic                      set_valid,
+    input op_id_t                    set_id,
+    input logic                      cor_tvalid,
+    input logic     [          31:0] cor_tdata
+);
+
+  typedef logic [CommitEntries-1:0] entry_vec_t;
+
+  // Unit under proof
+  lsc_cadence_if cadence ();
+  lsc_alloc_if alloc ();
+  lsc_parity_res_if parity_res ();
+  lsc_otab_if otab_push ();
+  lsc_otab_if #(.Ports(2)) otab_cond ();
+  lsc_otab_if otab_regs ();
+  lsc_frame_if frame ();
+  lsc_commit_if commit_bus ();
+  lsc_event_if events ();
+  logic cor_tready;
+
+  lsc_commit u_commit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .session   (session),
+      .cadence   (cadence),
+      .alloc     (alloc),
+      .parity_res(parity_res),
+      .otab_push (otab_push),
+      .otab_cond (otab_cond),
+      .otab_regs (otab_regs),
+      .frame     (frame),
+      .commit_bus(commit_bus),
+      .events    (events),
+      .cor_tvalid(cor_tvalid),
+      .cor_tready(cor_tready),
+      .cor_tdata (cor_tdata)
+  );
+
+  // Drive the unit's inputs
+  assign cadence.running = 1'b0;
+  assign cadence.round = '0;
+  assign cadence.phase = '0;
+  assign cadence.boundary = 1'b0;
+  assign cadence.deadline = 1'b0;
+  assign cadence.drain = 1'b0;
+  assign cadence.open_round = '0;
+  assign cadence.open_valid = 1'b0;
+  assign cadence.open_bank = '0;
+  assign cadence.prev_bank = '0;
+  assign cadence.deadline_phase = '0;
+
+  for (genvar k = 0; k < NumCtx; k++) begin : g_alloc
+    assign alloc.valid[k]  = alloc_valid[k];
+    assign alloc.entry[k]  = alloc_entry[k];
+    assign alloc.op_id[k]  = alloc_op_id[k];
+    assign alloc.target[k] = alloc_target[k];
+    assign alloc.pauli[k]  = alloc_pauli[k];
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_parity
+    assign parity_res.par_valid[c]  = par_valid[c];
+    assign parity_res.par_entry[c]  = par_entry[c];
+    assign parity_res.par_value[c]  = par_value[c];
+    assign parity_res.par_erased[c] = par_erased[c];
+    assign parity_res.par_round[c]  = par_round[c];
+    assign parity_res.era_valid[c]  = era_valid[c];
+    assign parity_res.era_entry[c]  = era_entry[c];
+    assign parity_res.end_valid[c]  = end_valid[c];
+    assign parity_res.end_entry[c]  = end_entry[c];
+  end
+  assign parity_res.ctx_done = '0;
+
+  for (genvar p = 0; p < NumPatches; p++) begin : g_xform
+    assign frame.xform[p] = xform[p];
+  end
+  assign frame.fx = '0;
+  assign frame.fz = '0;
+
+  assign otab_push.id[0] = otab_id[0];
+  assign otab_cond.id[0] = otab_id[1];
+  assign otab_cond.id[1] = otab_id[2];
+  assign otab_regs.id[0] = otab_id[3];
+  assign otab_push.set_valid = set_valid;
+  assign otab_push.set_id = set_id;
+  assign otab_cond.set_valid = 1'b0;
+  assign otab_cond.set_id = '0;
+  assign otab_regs.set_valid = 1'b0;
+  assign otab_regs.set_id = '0;
+
+  // Start in reset
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    m_start_in_reset : assume (!first_cycle || !rst_n);
+  end
+
+  // Entries as seen at the ports
+  entry_vec_t live;
+  op_id_t     live_id    [CommitEntries];
+  entry_vec_t got_par;
+  entry_vec_t got_end;
+  entry_vec_t got_final;
+
+  // Entry of the ID committed in this cycle
+  entry_vec_t commit_hit;
+  entry_vec_t held;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      commit_hit[e] = commit_bus.valid && live[e] && (live_id[e] == commit_bus.data.op_id);
+    end
+  end
+
+  assign held = live & ~commit_hit;
+
+  // Final records of the running session, for held and newly allocated entries
+  logic       cor_final;
+  op_id_t     cor_id;
+  entry_vec_t final_hit;
+
+  assign cor_final = cor_tvalid && cor_tready && cor_tdata[RecFinalBit]
+      && (cor_tdata[RecSessionLsb+:SessionW] == session);
+  assign cor_id = cor_tdata[RecIdLsb+:OpIdW];
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      final_hit[e] = cor_final && held[e] && (live_id[e] == cor_id);
+      for (int k = 0; k < NumCtx; k++) begin
+        if (alloc_valid[k] && (alloc_entry[k] == entry_t'(e)) && (alloc_op_id[k] == cor_id)) begin
+          final_hit[e] = cor_final;
+        end
+      end
+    end
+  end
+
+  // Track entries from allocation to commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live      <= '0;
+      got_par   <= '0;
+      got_end   <= '0;
+      got_final <= '0;
+    end else begin
+      live      <= live & ~commit_hit;
+      got_final <= got_final | final_hit;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (par_valid[c]) begin
+          got_par[par_entry[c]] <= 1'b1;
+        end
+        if (end_valid[c]) begin
+          got_end[end_entry[c]] <= 1'b1;
+        end
+      end
+      for (int k = 0; k < NumCtx; k++) begin
+        if (alloc_valid[k]) begin
+          live[alloc_entry[k]]      <= 1'b1;
+          got_par[alloc_entry[k]]   <= 1'b0;
+          got_end[alloc_entry[k]]   <= 1'b0;
+          got_final[alloc_entry[k]] <= final_hit[alloc_entry[k]];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NumCtx; k++) begin
+      if (alloc_valid[k]) begin
+        live_id[alloc_entry[k]] <= alloc_op_id[k];
+      end
+    end
+  end
+
+  // Allocate free entries under IDs that are not in flight
+  logic [NumCtx-1:0] alloc_ok;
+
+  always_comb begin
+    for (int k = 0; k < NumCtx; k++) begin
+      alloc_ok[k] = !held[alloc_entry[k]];
+      for (int e = 0; e < CommitEntries; e++) begin
+        if (live[e] && (live_id[e] == alloc_op_id[k])) begin
+          alloc_ok[k] = 1'b0;
+        end
+      end
+      for (int j = 0; j < k; j++) begin
+        if (alloc_valid[j] && ((alloc_entry[j] == alloc_entry[k])
+            || (alloc_op_id[j] == alloc_op_id[k]))) begin
+          alloc_ok[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    m_alloc_rules : assume (!rst_n || (alloc_valid & ~alloc_ok) == '0);
+  end
+
+  // Report parities and ends only for entries in use
+  logic [NumCtx-1:0] report_ok;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      report_ok[c] = (!par_valid[c] || live[par_entry[c]]) && (!end_valid[c] || live[end_entry[c]]);
+    end
+  end
+
+  always_comb begin
+    m_report_rules : assume (!rst_n || report_ok == '1);
+  end
+
+  // The invariants below tie the unit's registers to the tracked entries, so
+  // that every property is inductive in one step.
+
+  // Hold one entry per ID in flight
+  logic ids_distinct;
+
+  always_comb begin
+    ids_distinct = 1'b1;
+    for (int e = 0; e < CommitEntries; e++) begin
+      for (int f = 0; f < e; f++) begin
+        if (live[e] && live[f] && (live_id[e] == live_id[f])) begin
+          ids_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    l_ids_distinct : assert (!rst_n || ids_distinct);
+  end
+
+  // Relate the unit's entries to the tracked ones
+  entry_vec_t entry_agrees;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      entry_agrees[e] = (u_commit.ent_valid[e] == held[e])
+          && (!held[e] || (u_commit.ent_op_id[e] == live_id[e]))
+          && (!held[e] || (u_commit.ent_has_par[e] == got_par[e]))
+          && (!held[e] || (u_commit.ent_has_end[e] == got_end[e]))
+          && (!held[e] || !u_commit.ent_has_final[e] || got_final[e]);
+    end
+  end
+
+  always_comb begin
+    l_entries_agree : assert (!rst_n || entry_agrees == '1);
+  end
+
+  // Let a record in flight name only held entries of its own ID
+  op_id_t     record_id;
+  entry_vec_t rec_held;
+  entry_vec_t rec_id_ok;
+
+  always_ff @(posedge clk) begin
+    record_id <= cor_id;
+  end
+
+  assign rec_held = u_commit.rec_match & held;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      rec_id_ok[e] = !rec_held[e] || (live_id[e] == record_id);
+    end
+  end
+
+  always_comb begin
+    l_record_names_id : assert (!rst_n || !u_commit.rec_valid || rec_id_ok == '1);
+  end
+
+  always_comb begin
+    l_record_matches_one :
+    assert (!rst_n || !u_commit.rec_valid || (rec_held & (rec_held - 1'b1)) == '0);
+  end
+
+  always_comb begin
+    l_record_final_seen :
+    assert (!rst_n || !u_commit.rec_valid || !u_commit.rec_session_ok
+        || !u_commit.rec_final || (rec_held & ~got_final) == '0);
+  end
+
+  // Commit only an ID that holds an entry, so once per allocation
+  always_comb begin
+    a_commit_held_entry : assert (!rst_n || !commit_bus.valid || commit_hit != '0);
+  end
+
+  // Commit only after the parity, the end and a final record
+  always_comb begin
+    a_commit_complete :
+    assert (!rst_n || !commit_bus.valid || (commit_hit & ~(got_par & got_end & got_final)) == '0);
+  end
+
+  // Commit at the edge after the final record when the parity and end are in
+  logic   prompt_now;
+  logic   prompt_q   [2];
+  op_id_t prompt_id;
+
+  assign prompt_now = (final_hit & held & got_par & got_end & ~got_final) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prompt_q[0] <= 1'b0;
+      prompt_q[1] <= 1'b0;
+    end else begin
+      prompt_q[0] <= prompt_now;
+      prompt_q[1] <= prompt_q[0];
+    end
+    prompt_id <= record_id;
+  end
+
+  always_comb begin
+    l_prompt_record :
+    assert (!rst_n || !prompt_q[0] || (u_commit.rec_valid && u_commit.rec_session_ok
+        && u_commit.rec_final && ((rec_held & u_commit.ent_has_par & u_commit.ent_has_end
+        & ~u_commit.ent_has_final) != '0)));
+  end
+
+  always_comb begin
+    a_commit_prompt :
+    assert (!rst_n || !prompt_q[1] || (commit_bus.valid && (commit_bus.data.op_id == prompt_id)));
+  end
+
+  // Free list as the held entries give it
+  logic   [EntryW:0] free_expected;
+  entry_t            free_idx_expected[NumCtx];
+
+  always_comb begin
+    logic [EntryW:0] found;
+    found = '0;
+    for (int k = 0; k < NumCtx; k++) begin
+      free_idx_expected[k] = '0;
+    end
+    for (int e = 0; e < CommitEntries; e++) begin
+      if (!held[e]) begin
+        for (int k = 0; k < NumCtx; k++) begin
+          if (found == (EntryW + 1)'(k)) begin
+            free_idx_expected[k] = entry_t'(e);
+          end
+        end
+        found = found + 1'b1;
+      end
+    end
+    free_expected = found;
+  end
+
+  // Count and list the free entries
+  always_comb begin
+    a_free_count : assert (!rst_n || alloc.free_count == free_expected);
+  end
+
+  for (genvar k = 0; k < NumCtx; k++) begin : g_free
+    always_comb begin
+      a_free_idx :
+      assert (!rst_n || (EntryW + 1)'(k) >= alloc.free_count
+          || alloc.free_idx[k] == free_idx_expected[k]);
+    end
+  end
+
+  // Reach the cases that the proofs cover
+  always_comb begin
+    c_commit : cover (rst_n && commit_bus.valid && (commit_hit != '0));
+  end
+
+  always_comb begin
+    c_commit_prompt : cover (rst_n && prompt_q[1]);
+  end
+
+  always_comb begin
+    c_all_entries_held : cover (rst_n && (alloc.free_count == '0));
+  end
+
+endmodule
