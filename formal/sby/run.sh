@@ -24,7 +24,9 @@ for tool in sby yosys yosys-smtbmc bitwuzla timeout; do
   fi
 done
 
+# Resolve the build folder before the tasks change directory
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 
 # Run one task and write its verdict
 run_task() {
