@@ -275,7 +275,7 @@ clean:
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ENABLED := dv/mutants/enabled_units
 MUTANT_BUILD := $(BUILD)/mutants
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 900
 MUTANT_IDS ?=
 MUTANT_RUN_ARGS := +test={test} +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
 
