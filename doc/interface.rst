@@ -649,7 +649,8 @@ round whose mask frame was skipped is lost in the same way.
 Closed rounds wait for the decoder in a queue of 8. If the decoder stalls for
 longer, event frames still come one per round and in order, but a frame whose
 round did not fit in the queue has every word erased and no parity-round bits
-or operation IDs.
+or operation IDs. The block counts at most 16,383 such rounds while the decoder
+stalls, and the frames of later rounds are not sent.
 
 Parity
 ======
