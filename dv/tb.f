@@ -7,4 +7,5 @@ dv/tb/lsc_lane_bfm.sv
 dv/tb/lsc_seq_bfm.sv
 dv/tb/lsc_dec_bfm.sv
 dv/tb/lsc_timebase.sv
+dv/tb/lsc_neighbor_bfm.sv
 dv/tb/tb.sv

@@ -14,6 +14,8 @@ rtl/lsc_frame_if.sv
 rtl/lsc_ctrl_if.sv
 rtl/lsc_mapwin_if.sv
 rtl/lsc_event_if.sv
+rtl/lsc_link_ctl_if.sv
+rtl/lsc_link_rep_if.sv
 rtl/lsc_ram_1r1w.sv
 rtl/lsc_sched_pkg.sv
 rtl/lsc_sched_cadence.sv
@@ -33,4 +35,5 @@ rtl/lsc_frame.sv
 rtl/lsc_ffwd.sv
 rtl/lsc_regs_log.sv
 rtl/lsc_regs.sv
+rtl/lsc_link.sv
 rtl/lsc_top.sv

@@ -13,6 +13,13 @@ interface lsc_alloc_if;
   patch_t          target[Ports];
   pauli_t          pauli[Ports];
 
+  // Operations retired without running, committed unreliable with outcome 0
+  logic            retire_valid;
+  op_id_t          retire_op_id;
+  logic            retire_entry_valid;
+  entry_t          retire_entry;
+  logic            retire_ready;
+
   modport sched(
       input free_count,
       input free_idx,
@@ -20,7 +27,12 @@ interface lsc_alloc_if;
       output entry,
       output op_id,
       output target,
-      output pauli
+      output pauli,
+      output retire_valid,
+      output retire_op_id,
+      output retire_entry_valid,
+      output retire_entry,
+      input retire_ready
   );
 
   modport commit(
@@ -30,6 +42,11 @@ interface lsc_alloc_if;
       input entry,
       input op_id,
       input target,
-      input pauli
+      input pauli,
+      input retire_valid,
+      input retire_op_id,
+      input retire_entry_valid,
+      input retire_entry,
+      output retire_ready
   );
 endinterface

@@ -14,6 +14,7 @@ interface lsc_cadence_if;
   bank_t  open_bank;
   bank_t  prev_bank;
   phase_t deadline_phase;
+  logic   [7:0] link_timeout;
 
   modport src(
       output running,
@@ -26,7 +27,8 @@ interface lsc_cadence_if;
       output open_valid,
       output open_bank,
       output prev_bank,
-      output deadline_phase
+      output deadline_phase,
+      output link_timeout
   );
 
   modport dst(
@@ -40,6 +42,7 @@ interface lsc_cadence_if;
       input open_valid,
       input open_bank,
       input prev_bank,
-      input deadline_phase
+      input deadline_phase,
+      input link_timeout
   );
 endinterface

@@ -366,4 +366,11 @@ module lsc_commit
   assign otab_cond.row[1] = otab_row[2];
   assign otab_regs.row[0] = otab_row[3];
 
+  // Nothing is retired until cross-instance roles exist
+  assign alloc.retire_ready = 1'b1;
+
+  logic unused_retire;
+  assign unused_retire = ^{alloc.retire_valid, alloc.retire_op_id, alloc.retire_entry_valid,
+      alloc.retire_entry};
+
 endmodule

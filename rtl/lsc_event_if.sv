@@ -12,11 +12,14 @@ interface lsc_event_if;
   logic       lost_round;
   logic       decoder_error;
   logic       link_error;
+  logic       sched_link_error;
+  logic       parity_link_error;
 
-  modport sched(output sched_late, output sched_skip, output sync_error);
+  modport sched(output sched_late, output sched_skip, output sync_error, output sched_link_error);
   modport ingest(output dup_drops, output tag_drops, output late_beats, output lost_round);
   modport commit(output decoder_error);
   modport link(output link_error);
+  modport parity(output parity_link_error);
   modport regs(
       input sched_late,
       input sched_skip,
@@ -26,6 +29,8 @@ interface lsc_event_if;
       input late_beats,
       input lost_round,
       input decoder_error,
-      input link_error
+      input link_error,
+      input sched_link_error,
+      input parity_link_error
   );
 endinterface

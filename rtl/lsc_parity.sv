@@ -9,7 +9,9 @@ module lsc_parity
           lsc_plan_if.dst          plan,
           lsc_beat_if.dst          beats,
           lsc_lane_map_if.parity   lane_map,
-          lsc_parity_res_if.parity parity_res
+          lsc_parity_res_if.parity parity_res,
+          lsc_link_rep_if.parity   link_rep,
+          lsc_event_if.parity      events
 );
 
   localparam int unsigned PlanSlots = 2;
@@ -235,6 +237,31 @@ module lsc_parity
       parity_res.par_round[c]  <= win_round;
       parity_res.era_entry[c]  <= win_ctx[c].entry;
       parity_res.end_entry[c]  <= win_ctx[c].entry;
+    end
+  end
+
+  // Cross-instance contexts are not planned yet
+  assign events.parity_link_error = 1'b0;
+
+  always_comb begin
+    for (int l = 0; l < NumLinks; l++) begin
+      for (int t = 0; t < NumLinkTags; t++) begin
+        link_rep.tx_report[l][t] = '0;
+      end
+    end
+  end
+
+  logic unused_link;
+  always_comb begin
+    unused_link = ^cadence.link_timeout;
+    for (int c = 0; c < NumCtx; c++) begin
+      unused_link ^= ^plan.xlink[c];
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      unused_link ^= link_rep.hello[l];
+      for (int t = 0; t < NumLinkTags; t++) begin
+        unused_link ^= ^link_rep.rx_report[l][t];
+      end
     end
   end
 

@@ -206,6 +206,58 @@ package lsc_pkg;
   // Issue beat
   localparam int unsigned IssueUnreliableBit = 16;
 
+  // Neighbor links, index 0 east and 1 west
+  localparam int unsigned NumLinks = 2;
+  localparam int unsigned NumLinkTags = 4;
+  localparam int unsigned LinkTagW = $clog2(NumLinkTags);
+  localparam int unsigned LinkQueueDepth = 4;
+  localparam int unsigned LinkQuietCycles = 16;
+  localparam int unsigned LinkEast = 0;
+  localparam int unsigned LinkWest = 1;
+
+  // Link beat fields
+  localparam int unsigned LinkControlBit = 31;
+  localparam int unsigned LinkKindLsb = 28;
+  localparam int unsigned LinkCtlTagLsb = 26;
+  localparam int unsigned LinkEpochBit = 25;
+  localparam int unsigned LinkValueLsb = 0;
+  localparam int unsigned LinkReportW = 6;
+
+  typedef logic [LinkTagW-1:0] link_tag_t;
+
+  typedef enum logic [2:0] {
+    LinkReady   = 3'd0,
+    LinkGo      = 3'd1,
+    LinkSplitGo = 3'd2,
+    LinkHello   = 3'd3
+  } link_kind_e;
+
+  // Control beat without its tag, which is given by position
+  typedef struct packed {
+    link_kind_e kind;
+    logic       epoch;
+    dist_t      value;
+  } link_ctl_t;
+
+  // Report field of one tag, bit 0 first on the link
+  typedef struct packed {
+    logic erased;
+    logic parity;
+    logic partial;
+    logic split;
+    logic epoch;
+    logic valid;
+  } link_report_t;
+
+  // Cross-instance role of a context in one round
+  typedef struct packed {
+    role_e     role;
+    logic      link_west;
+    link_tag_t tag;
+    logic      epoch;
+    logic      split_round;
+  } ctx_link_t;
+
   // Error causes, also the interrupt bit order
   typedef enum int unsigned {
     CauseLateRound   = 0,

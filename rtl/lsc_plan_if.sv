@@ -6,7 +6,8 @@ interface lsc_plan_if;
   logic      valid;
   round_t    round;
   ctx_plan_t ctx[NumCtx];
+  ctx_link_t xlink[NumCtx];
 
-  modport src(output valid, output round, output ctx);
-  modport dst(input valid, input round, input ctx);
+  modport src(output valid, output round, output ctx, output xlink);
+  modport dst(input valid, input round, input ctx, input xlink);
 endinterface

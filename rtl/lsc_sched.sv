@@ -18,6 +18,7 @@ module lsc_sched
            lsc_cond_if.sched              cond,
            lsc_frame_if.sched             frame,
            lsc_event_if.sched             events,
+           lsc_link_ctl_if.sched          link_ctl,
     output logic                          mask_tvalid,
     input  logic                          mask_tready,
     output logic                   [63:0] mask_tdata,
@@ -47,10 +48,6 @@ module lsc_sched
   logic       [NumPatches-1:0] in_mask;
   logic       [    NumCtx-1:0] ctx_active;
 
-  // Link timeout is used once the neighbor links are built
-  logic                        unused_link_timeout;
-  assign unused_link_timeout = ^ctrl.link_timeout;
-
   lsc_sched_cadence u_cadence (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -60,6 +57,7 @@ module lsc_sched
       .session       (ctrl.session),
       .start_round   (ctrl.start_round),
       .deadline      (ctrl.deadline),
+      .link_timeout  (ctrl.link_timeout),
       .patch_sw      (ctrl.patch),
       .frame_open    (frame_open),
       .cadence       (cadence),
@@ -175,5 +173,30 @@ module lsc_sched
   // A swap needs no action here because frames capture their inputs
   logic unused_swapped;
   assign unused_swapped = mask_map.swapped;
+
+  // Cross-instance roles are refused at push, so the links stay idle
+  assign events.sched_link_error = 1'b0;
+  assign alloc.retire_valid = 1'b0;
+  assign alloc.retire_op_id = '0;
+  assign alloc.retire_entry_valid = 1'b0;
+  assign alloc.retire_entry = '0;
+
+  always_comb begin
+    for (int l = 0; l < NumLinks; l++) begin
+      for (int t = 0; t < NumLinkTags; t++) begin
+        link_ctl.tx_valid[l][t] = 1'b0;
+        link_ctl.tx_beat[l][t]  = '0;
+      end
+    end
+  end
+
+  logic unused_link;
+  always_comb begin
+    unused_link = alloc.retire_ready;
+    for (int l = 0; l < NumLinks; l++) begin
+      unused_link ^= link_ctl.rx_valid[l] ^ (^link_ctl.rx_tag[l]) ^ (^link_ctl.rx_beat[l])
+          ^ link_ctl.hello[l];
+    end
+  end
 
 endmodule

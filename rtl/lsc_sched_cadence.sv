@@ -11,6 +11,7 @@ module lsc_sched_cadence
     input  session_t          session,
     input  round_t            start_round,
     input  phase_t            deadline,
+    input  logic     [7:0]    link_timeout,
     input  patch_cfg_t        patch_sw      [NumPatches],
     input  logic              frame_open,
            lsc_cadence_if.src cadence,
@@ -29,6 +30,7 @@ module lsc_sched_cadence
   logic   first_round;
   bank_t  bank;
   phase_t deadline_active;
+  logic   [7:0] timeout_active;
 
   logic   start;
   logic   round_end;
@@ -39,6 +41,7 @@ module lsc_sched_cadence
   bank_t  bank_next;
   logic   first_next;
   phase_t deadline_next;
+  logic   [7:0] timeout_next;
   logic   load_patch;
 
   // Start on a run write or sync pulse
@@ -73,12 +76,15 @@ module lsc_sched_cadence
   // Take shadowed values at once while stopped, at the boundary while running
   always_comb begin
     deadline_next = deadline_active;
+    timeout_next = timeout_active;
     load_patch = 1'b0;
     if (!running) begin
       deadline_next = deadline;
+      timeout_next = link_timeout;
       load_patch = 1'b1;
     end else if (round_end) begin
       deadline_next = deadline;
+      timeout_next = link_timeout;
       load_patch = !frame_open;
     end
   end
@@ -97,6 +103,7 @@ module lsc_sched_cadence
       bank <= '0;
       first_round <= 1'b0;
       deadline_active <= phase_t'(DeadlineReset);
+      timeout_active <= 8'(LinkTimeoutReset);
       session_active <= '0;
       sync_error <= 1'b0;
     end else begin
@@ -107,6 +114,7 @@ module lsc_sched_cadence
       bank <= bank_next;
       first_round <= first_next;
       deadline_active <= deadline_next;
+      timeout_active <= timeout_next;
       if (start) begin
         session_active <= session;
       end
@@ -154,5 +162,6 @@ module lsc_sched_cadence
   assign cadence.phase = phase;
   assign cadence.boundary = boundary;
   assign cadence.deadline_phase = deadline_active;
+  assign cadence.link_timeout = timeout_active;
 
 endmodule

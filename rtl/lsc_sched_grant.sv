@@ -415,6 +415,7 @@ module lsc_sched_grant
         mode[c] <= CtxNone;
         ctx_left[c] <= '0;
         plan.ctx[c] <= '0;
+        plan.xlink[c] <= '0;
       end
       ctx_busy   <= '0;
       ctx_active <= '0;
@@ -424,6 +425,7 @@ module lsc_sched_grant
           mode[c] <= mode_next[c];
           ctx_left[c] <= ctx_left_next[c];
           plan.ctx[c] <= plan_next[c];
+          plan.xlink[c] <= '0;
         end
         ctx_active <= ctx_active_next;
       end

@@ -75,13 +75,8 @@ module lsc_top
   lsc_ctrl_if ctrl ();
   lsc_mapwin_if mapwin ();
   lsc_event_if events ();
-
-  // Link not yet built
-  assign east_tx_valid = 1'b0;
-  assign east_tx_data = '0;
-  assign west_tx_valid = 1'b0;
-  assign west_tx_data = '0;
-  assign events.link_error = 1'b0;
+  lsc_link_ctl_if link_ctl ();
+  lsc_link_rep_if link_rep ();
 
   lsc_sched u_sched (
       .clk        (clk),
@@ -98,6 +93,7 @@ module lsc_top
       .cond       (cond.sched),
       .frame      (frame.sched),
       .events     (events.sched),
+      .link_ctl   (link_ctl.sched),
       .mask_tvalid(mask_tvalid),
       .mask_tready(mask_tready),
       .mask_tdata (mask_tdata),
@@ -138,7 +134,9 @@ module lsc_top
       .plan      (plan.dst),
       .beats     (beats.dst),
       .lane_map  (lane_map.parity),
-      .parity_res(parity_res.parity)
+      .parity_res(parity_res.parity),
+      .link_rep  (link_rep.parity),
+      .events    (events.parity)
   );
 
   lsc_commit u_commit (
@@ -200,8 +198,20 @@ module lsc_top
       .events    (events.regs)
   );
 
-  // Receive side of the links is unused until the link endpoints exist
-  logic unused_link;
-  assign unused_link = ^{east_rx_valid, east_rx_data, west_rx_valid, west_rx_data};
+  lsc_link u_link (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl          (link_ctl.link),
+      .rep          (link_rep.link),
+      .events       (events.link),
+      .east_tx_valid(east_tx_valid),
+      .east_tx_data (east_tx_data),
+      .east_rx_valid(east_rx_valid),
+      .east_rx_data (east_rx_data),
+      .west_tx_valid(west_tx_valid),
+      .west_tx_data (west_tx_data),
+      .west_rx_valid(west_rx_valid),
+      .west_rx_data (west_rx_data)
+  );
 
 endmodule

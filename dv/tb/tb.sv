@@ -59,14 +59,12 @@ module tb;
   logic west_rx_valid[NumBlocks];
   logic [31:0] west_rx_data[NumBlocks];
 
-  // Neighbor links are not built, so the receive sides stay low. A neighbor
-  // model drives them here once the link exists.
-  for (genvar side = 0; side < NumBlocks; side++) begin : g_link_tie
-    assign east_rx_valid[side] = 1'b0;
-    assign east_rx_data[side]  = '0;
-    assign west_rx_valid[side] = 1'b0;
-    assign west_rx_data[side]  = '0;
-  end
+  // The blocks are chained with dut_a to the west of dut_b. The outer ends,
+  // dut_a's west link and dut_b's east link, face neighbor models.
+  assign east_rx_valid[0] = west_tx_valid[1];
+  assign east_rx_data[0]  = west_tx_data[1];
+  assign west_rx_valid[1] = east_tx_valid[0];
+  assign west_rx_data[1]  = east_tx_data[0];
 
   // Blocks
   lsc_top dut_a (
@@ -157,6 +155,24 @@ module tb;
   lsc_timebase timebase (
       .clk       (clk),
       .round_sync(round_sync)
+  );
+
+  lsc_neighbor_bfm neighbor_w (
+      .clk     (clk),
+      .cycle   (cycle),
+      .rx_valid(west_tx_valid[0]),
+      .rx_data (west_tx_data[0]),
+      .tx_valid(west_rx_valid[0]),
+      .tx_data (west_rx_data[0])
+  );
+
+  lsc_neighbor_bfm neighbor_e (
+      .clk     (clk),
+      .cycle   (cycle),
+      .rx_valid(east_tx_valid[1]),
+      .rx_data (east_tx_data[1]),
+      .tx_valid(east_rx_valid[1]),
+      .tx_data (east_rx_data[1])
   );
 
   lsc_apb_bfm apb_a (
@@ -380,6 +396,8 @@ module tb;
   `include "tb_stimulus.svh"
   `include "flow_tests.svh"
   `include "regs_tests.svh"
+  `include "cross_tests.svh"
+  `include "link_tests.svh"
 
   initial begin
     bit found;
@@ -409,6 +427,8 @@ module tb;
 
     run_flow_test(test_name, found);
     if (!found) run_regs_test(test_name, found);
+    if (!found) run_cross_test(test_name, found);
+    if (!found) run_link_test(test_name, found);
     if (!found) fail($sformatf("no test is called %s", test_name));
     end_test();
   end

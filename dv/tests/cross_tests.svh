@@ -1,0 +1,8 @@
+// Cross-instance merge tests
+
+task automatic run_cross_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// Neighbor link tests
+
+task automatic run_link_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
