@@ -3,17 +3,17 @@
 interface lsc_event_if;
   import lsc_pkg::*;
 
-  logic       sched_late;
-  logic       sched_skip;
-  logic       sync_error;
-  logic [2:0] dup_drops;
-  logic [2:0] tag_drops;
-  logic [2:0] late_beats;
-  logic       lost_round;
-  logic       decoder_error;
-  logic       link_error;
-  logic       sched_link_error;
-  logic       parity_link_error;
+  logic                sched_late;
+  logic                sched_skip;
+  logic                sync_error;
+  logic [         2:0] dup_drops;
+  logic [         2:0] tag_drops;
+  logic [         2:0] late_beats;
+  logic                lost_round;
+  logic                decoder_error;
+  logic [NumLinks-1:0] link_error;
+  logic                sched_link_error;
+  logic                parity_link_error;
 
   modport sched(output sched_late, output sched_skip, output sync_error, output sched_link_error);
   modport ingest(output dup_drops, output tag_drops, output late_beats, output lost_round);

@@ -22,7 +22,7 @@ module lsc_link
   assign east_tx_data = '0;
   assign west_tx_valid = 1'b0;
   assign west_tx_data = '0;
-  assign events.link_error = 1'b0;
+  assign events.link_error = '0;
 
   always_comb begin
     for (int l = 0; l < NumLinks; l++) begin

@@ -514,8 +514,10 @@ module lsc_regs
     counter_inc[CntSyncErr] = inc_t'(events.sync_error);
     counter_inc[CntPushRefused] = inc_t'(refused);
     counter_inc[CntMapConflict] = inc_t'(conflict_rise);
-    counter_inc[CntLinkErr] = inc_t'(events.link_error) + inc_t'(events.sched_link_error)
-        + inc_t'(events.parity_link_error);
+    counter_inc[CntLinkErr] = inc_t'(events.sched_link_error) + inc_t'(events.parity_link_error);
+    for (int l = 0; l < NumLinks; l++) begin
+      counter_inc[CntLinkErr] += inc_t'(events.link_error[l]);
+    end
   end
 
   // Keep the increment of the cycle in which a write clears the counter
@@ -548,7 +550,7 @@ module lsc_regs
     causes[CauseQueue] = refused;
     causes[CauseLogOverflow] = log_overflow;
     causes[CauseDecoder] = events.decoder_error;
-    causes[CauseLink] = events.link_error || events.sched_link_error || events.parity_link_error;
+    causes[CauseLink] = events.link_error != '0 || events.sched_link_error || events.parity_link_error;
     causes[CauseSync] = events.sync_error;
   end
 

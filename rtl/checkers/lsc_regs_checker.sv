@@ -19,7 +19,12 @@ module lsc_regs_checker
     input logic [     NumCauses-1:0] irq_enable,
     input logic [$clog2(LogDepth):0] log_level,
     input logic                      log_pop,
-    input logic                      log_push
+    input logic                      log_push,
+    input logic [      NumLinks-1:0] link_error,
+    input logic                      sched_link_error,
+    input logic                      parity_link_error,
+    input logic [              15:0] link_count,
+    input logic                      link_count_write
 );
 
   localparam int unsigned LevelW = $clog2(LogDepth) + 1;
@@ -30,6 +35,12 @@ module lsc_regs_checker
   logic        setup_q;
   logic        waiting_q;
   logic        reset_setup_q;
+  logic [ 2:0] link_events;
+  logic        link_live_q;
+  logic [15:0] link_count_q;
+  logic [ 2:0] link_events_q;
+  logic        link_write_q;
+  logic [16:0] link_sum;
 
   // Remember the previous bus cycle, forgetting a transfer cut by reset
   assign request = {paddr, pwrite, pwdata, pstrb};
@@ -97,24 +108,52 @@ module lsc_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) log_level == LogFull && log_push && !log_pop |=> log_level == LogFull)
   else $error("regs: push into a full log changed the level");
 
+  // Count every link error of the cycle, up to one per link and unit
+  assign link_events = 3'($countones({link_error, sched_link_error, parity_link_error}));
+
+  always_ff @(posedge clk) begin
+    link_live_q   <= rst_n;
+    link_count_q  <= link_count;
+    link_events_q <= link_events;
+    link_write_q  <= link_count_write;
+  end
+
+  assign link_sum = {1'b0, link_count_q} + 17'(link_events_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_live_q && !link_write_q && !link_sum[16] |-> link_count == link_sum[15:0])
+  else $error("regs: CNT_LINK_ERR did not add the link errors of the cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_live_q && link_write_q |-> link_count == 16'(link_events_q))
+  else $error("regs: CNT_LINK_ERR write did not keep the errors of its cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) link_events != '0 |=> irq_status[CauseLink])
+  else $error("regs: link error did not raise the link cause");
+
 endmodule
 
 bind lsc_regs lsc_regs_checker u_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .paddr     (paddr),
-    .psel      (psel),
-    .penable   (penable),
-    .pwrite    (pwrite),
-    .pwdata    (pwdata),
-    .pstrb     (pstrb),
-    .pready    (pready),
-    .pslverr   (pslverr),
-    .prdata    (prdata),
-    .irq       (irq),
-    .irq_status(irq_status_q),
-    .irq_enable(irq_enable_q),
-    .log_level (log_level),
-    .log_pop   (log_pop),
-    .log_push  (commit_bus.valid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .paddr            (paddr),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .pwdata           (pwdata),
+    .pstrb            (pstrb),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .prdata           (prdata),
+    .irq              (irq),
+    .irq_status       (irq_status_q),
+    .irq_enable       (irq_enable_q),
+    .log_level        (log_level),
+    .log_pop          (log_pop),
+    .log_push         (commit_bus.valid),
+    .link_error       (events.link_error),
+    .sched_link_error (events.sched_link_error),
+    .parity_link_error(events.parity_link_error),
+    .link_count       (counter_q[CntLinkErr]),
+    .link_count_write (write && reg_sel == RegCounter && counter_sel == CounterW'(CntLinkErr))
 );
