@@ -6,3 +6,4 @@ rtl/checkers/lsc_ffwd_checker.sv
 rtl/checkers/lsc_regs_checker.sv
 rtl/checkers/lsc_parity_checker.sv
 rtl/checkers/lsc_commit_checker.sv
+rtl/checkers/lsc_link_checker.sv
