@@ -814,9 +814,83 @@ same instance are dropped after a reset.
 Neighbor links
 ==============
 
-The cross-instance merge and the link protocol are not built in this revision.
-``east_tx_valid`` and ``west_tx_valid`` are held low and the receive ports are
-ignored. A merge or split with a role other than local is refused.
+Each instance has an east and a west link. A link carries one 32-bit beat per
+cycle in each direction and has no backpressure: a beat is transferred in
+every cycle in which its ``tx_valid`` is high. You connect ``east_tx_*`` of an
+instance to ``west_rx_*`` of its east neighbor, and ``west_tx_*`` to
+``east_rx_*`` of its west neighbor. The beat formats, the messages and the
+rules of cross-instance merges are specified in the neighbor link document
+(Ferrite-LSC neighbor link, sections Link beats, Reset and HELLO, and Link
+errors). This section gives what you see at the link ports.
+
+Transmit
+--------
+
+An instance sends three kinds of beat on each link, in this order of
+priority:
+
+#. HELLO, in the second cycle after reset (see below).
+#. A report beat. A partner's report of a round is on the link in the second
+   cycle after the cycle in which the round closes, so in phase ``D+5`` at the
+   latest. The reports of all four tags that close in the same cycle share one
+   beat, and a field whose tag has no report is zero. A report beat is never
+   delayed.
+#. A control beat (READY, GO, SPLIT-GO). The control beats of a phase-0
+   decision join a queue of four beats per link in tag order. The first can
+   be on the link in phase 1, and each beat leaves in the first cycle without
+   a report beat after the beats ahead of it have left.
+
+In a cycle with none of these, ``tx_valid`` is low and ``tx_data`` is 0.
+
+Receive
+-------
+
+A beat on ``rx_valid`` and ``rx_data`` in cycle ``c`` is registered at the end
+of cycle ``c``, decoded in cycle ``c+1`` and acted on at the end of cycle
+``c+1``. A report therefore takes three edges from the transmit register of
+the partner to its use at the owner.
+
+A beat that does not follow the format of its type is dropped, raises the link
+cause and adds 1 to ``CNT_LINK_ERR``. The two links are checked separately, so
+two malformed beats in one cycle add 2. These beats are malformed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Malformed when
+   * - Control beat (bit 31 set)
+     - The kind (bits 30:28) is 4 to 7, or a bit of 24:4 is set.
+   * - HELLO
+     - The tag, the epoch or the value is not zero.
+   * - SPLIT-GO
+     - The value is not zero.
+   * - Report beat (bit 31 clear)
+     - A bit of 30:24 is set.
+
+A well-formed beat that the protocol state does not expect (the table in
+section Link errors of the neighbor link document) is also dropped and
+counted.
+
+Reset and HELLO
+---------------
+
+While ``rst_n`` is low, ``east_tx_valid`` and ``west_tx_valid`` are low and
+the receive ports are not sampled. A reset loses the beats that wait in the
+instance's own transmit register and control queue.
+
+Count the cycle in which ``rst_n`` returns high as cycle 1. In cycle 1 both
+links are idle, and in cycle 2 each sends HELLO (0xB0000000). Report beats and
+control beats can leave from cycle 3 on. A well-formed beat other than HELLO
+that is received in cycles 1 to 16 is dropped and not counted. The first such
+beat that is decoded is the one received in cycle 17. HELLO is decoded in any
+cycle, and a malformed beat is counted in any cycle.
+
+When an instance decodes a HELLO on a link, it empties its control queue for
+that link, so none of those beats reach the neighbor. A beat already on the
+way, in the transmit register, still goes out in the next cycle, and the quiet
+time of the neighbor drops it. The other effects of HELLO on merges across
+that link are given in the neighbor link document, section Reset and HELLO.
 
 Registers
 =========
@@ -968,7 +1042,8 @@ complete with ``pslverr`` high and change nothing.
      - ``CNT_LINK_ERR``
      - RW
      - 0
-     - link errors
+     - link errors, every event that raises the link cause, up to four in a
+       cycle (see `Neighbor links`_)
    * - 0x080 + 8p
      - ``PATCH_RANGE[p]``
      - RW, shadowed
@@ -1025,7 +1100,8 @@ Interrupts
      - a dropped correction record
    * - 5
      - link
-     - a link error (not built in this revision)
+     - a malformed or unexpected link beat, a report timeout, a HELLO that
+       cancels or breaks a pairing
    * - 6
      - sync
      - a misplaced ``round_sync`` pulse
