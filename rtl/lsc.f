@@ -21,6 +21,9 @@ rtl/lsc_sched_pkg.sv
 rtl/lsc_sched_cadence.sv
 rtl/lsc_sched_push.sv
 rtl/lsc_sched_queue.sv
+rtl/lsc_sched_order.sv
+rtl/lsc_sched_xlink.sv
+rtl/lsc_sched_request.sv
 rtl/lsc_sched_grant.sv
 rtl/lsc_sched_mask.sv
 rtl/lsc_sched.sv

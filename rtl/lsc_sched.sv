@@ -29,7 +29,8 @@ module lsc_sched
   logic                        boundary;
   phase_t                      phase;
   round_t                      round;
-  patch_cfg_t                  patch_cfg           [NumPatches];
+  patch_cfg_t                  patch_cfg        [NumPatches];
+  patch_cfg_t                  patch_next       [NumPatches];
   logic                        frame_open;
 
   logic                        push_accept;
@@ -38,15 +39,49 @@ module lsc_sched
   logic       [NumPatches-1:0] push_patches;
   queued_t                     push_entry;
   logic                        queue_full;
-  head_t                       head                [NumPatches];
-  qidx_t                       head_rank           [NumPatches];
+  head_t                       head             [NumPatches];
+  qidx_t                       head_rank        [NumPatches];
   logic       [NumPatches-1:0] pop;
 
-  action_e                     action_next         [NumPatches];
+  action_e                     action_next      [NumPatches];
   logic       [NumPatches-1:0] in_mask_next;
   logic       [    NumCtx-1:0] ctx_active_next;
   logic       [NumPatches-1:0] in_mask;
   logic       [    NumCtx-1:0] ctx_active;
+
+  // Pairings and order counters
+  pairing_t                    pair             [  NumPairs];
+  logic       [  NumPairs-1:0] pair_idle;
+  logic       [  NumPairs-1:0] ready_latched;
+  logic       [    NumCtx-1:0] reserved;
+  logic       [  NumPairs-1:0] start_merge;
+  logic       [  NumPairs-1:0] start_split;
+  logic       [  NumLinks-1:0] hello;
+  logic       [  NumLinks-1:0] hello_recent;
+  logic       [  NumLinks-1:0] hello_marks;
+  logic       [  NumPairs-1:0] grant_reserve;
+  logic       [  NumPairs-1:0] grant_go;
+  logic       [  NumPairs-1:0] grant_split_go;
+  logic       [  NumPairs-1:0] grant_split;
+  patch_t                      grant_patch      [  NumPairs];
+  ctx_t                        grant_ctx        [  NumPairs];
+  logic       [  NumPairs-1:0] grant_xx;
+  op_id_t                      grant_id         [  NumPairs];
+  entry_t                      grant_entry      [  NumPairs];
+  order_t                      pushed_all       [    NumCtx];
+  order_t                      pushed_cross     [    NumCtx];
+  order_t                      pushed_tag       [  NumPairs];
+  order_t                      started_all      [    NumCtx];
+  order_t                      started_cross    [    NumCtx];
+  order_t                      started_tag      [  NumPairs];
+  logic       [  NumPairs-1:0] marked;
+  logic       [    NumCtx-1:0] leave_ctx;
+  logic       [    NumCtx-1:0] leave_cross;
+  logic       [  NumPairs-1:0] leave_tag;
+  logic       [NumPatches-1:0] retire_req;
+  logic       [NumPatches-1:0] retire_commit;
+  op_id_t                      retire_id        [NumPatches];
+  logic       [NumPatches-1:0] retire_pop;
 
   lsc_sched_cadence u_cadence (
       .clk           (clk),
@@ -66,6 +101,7 @@ module lsc_sched
       .phase         (phase),
       .round         (round),
       .patch_cfg     (patch_cfg),
+      .patch_next    (patch_next),
       .session_active(ctrl.session_active),
       .sync_error    (events.sync_error)
   );
@@ -91,6 +127,9 @@ module lsc_sched
       .id_in_flight(otab.row[0].in_flight),
       .cond_ok     (cond.push_ok),
       .cond_reason (cond.push_reason),
+      .pushed_all  (pushed_all),
+      .pushed_cross(pushed_cross),
+      .pushed_tag  (pushed_tag),
       .push_ok     (ctrl.push_ok),
       .push_reason (ctrl.push_reason),
       .accept      (push_accept),
@@ -117,12 +156,68 @@ module lsc_sched
       .full        (queue_full)
   );
 
+  lsc_sched_order u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (push_accept),
+      .push_opcode  (push_entry.opcode),
+      .push_role    (push_entry.role),
+      .push_ctx     (push_entry.ctx),
+      .push_pair    (pair_of(push_entry.link_west, push_entry.tag)),
+      .leave_ctx    (leave_ctx),
+      .leave_cross  (leave_cross),
+      .leave_tag    (leave_tag),
+      .hello        (hello),
+      .pushed_all   (pushed_all),
+      .pushed_cross (pushed_cross),
+      .pushed_tag   (pushed_tag),
+      .started_all  (started_all),
+      .started_cross(started_cross),
+      .started_tag  (started_tag),
+      .marked       (marked),
+      .hello_marks  (hello_marks)
+  );
+
+  lsc_sched_xlink u_xlink (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .boundary      (boundary),
+      .patch_cfg     (patch_cfg),
+      .ctx_done      (parity_res.ctx_done),
+      .grant_reserve (grant_reserve),
+      .grant_go      (grant_go),
+      .grant_split_go(grant_split_go),
+      .grant_split   (grant_split),
+      .grant_patch   (grant_patch),
+      .grant_ctx     (grant_ctx),
+      .grant_xx      (grant_xx),
+      .grant_id      (grant_id),
+      .grant_entry   (grant_entry),
+      .pair          (pair),
+      .pair_idle     (pair_idle),
+      .ready_latched (ready_latched),
+      .reserved      (reserved),
+      .start_merge   (start_merge),
+      .start_split   (start_split),
+      .hello_recent  (hello_recent),
+      .retire_req    (retire_req),
+      .retire_commit (retire_commit),
+      .retire_id     (retire_id),
+      .retire_pop    (retire_pop),
+      .hello_marks   (hello_marks),
+      .hello         (hello),
+      .link_ctl      (link_ctl),
+      .alloc         (alloc),
+      .link_error    (events.sched_link_error)
+  );
+
   lsc_sched_grant u_grant (
       .clk            (clk),
       .rst_n          (rst_n),
       .boundary       (boundary),
       .round          (round),
       .patch_cfg      (patch_cfg),
+      .cfg_next       (patch_next),
       .head           (head),
       .head_rank      (head_rank),
       .pop            (pop),
@@ -138,7 +233,34 @@ module lsc_sched
       .in_mask_next   (in_mask_next),
       .ctx_active_next(ctx_active_next),
       .in_mask        (in_mask),
-      .ctx_active     (ctx_active)
+      .ctx_active     (ctx_active),
+      .pair           (pair),
+      .pair_idle      (pair_idle),
+      .ready_latched  (ready_latched),
+      .reserved       (reserved),
+      .start_merge    (start_merge),
+      .start_split    (start_split),
+      .hello_recent   (hello_recent),
+      .grant_reserve  (grant_reserve),
+      .grant_go       (grant_go),
+      .grant_split_go (grant_split_go),
+      .grant_split    (grant_split),
+      .grant_patch    (grant_patch),
+      .grant_ctx      (grant_ctx),
+      .grant_xx       (grant_xx),
+      .grant_id       (grant_id),
+      .grant_entry    (grant_entry),
+      .started_all    (started_all),
+      .started_cross  (started_cross),
+      .started_tag    (started_tag),
+      .marked         (marked),
+      .leave_ctx      (leave_ctx),
+      .leave_cross    (leave_cross),
+      .leave_tag      (leave_tag),
+      .retire_req     (retire_req),
+      .retire_commit  (retire_commit),
+      .retire_id      (retire_id),
+      .retire_pop     (retire_pop)
   );
 
   lsc_sched_mask u_mask (
@@ -173,30 +295,5 @@ module lsc_sched
   // A swap needs no action here because frames capture their inputs
   logic unused_swapped;
   assign unused_swapped = mask_map.swapped;
-
-  // Cross-instance roles are refused at push, so the links stay idle
-  assign events.sched_link_error = 1'b0;
-  assign alloc.retire_valid = 1'b0;
-  assign alloc.retire_op_id = '0;
-  assign alloc.retire_entry_valid = 1'b0;
-  assign alloc.retire_entry = '0;
-
-  always_comb begin
-    for (int l = 0; l < NumLinks; l++) begin
-      for (int t = 0; t < NumLinkTags; t++) begin
-        link_ctl.tx_valid[l][t] = 1'b0;
-        link_ctl.tx_beat[l][t]  = '0;
-      end
-    end
-  end
-
-  logic unused_link;
-  always_comb begin
-    unused_link = alloc.retire_ready;
-    for (int l = 0; l < NumLinks; l++) begin
-      unused_link ^= link_ctl.rx_valid[l] ^ (^link_ctl.rx_tag[l]) ^ (^link_ctl.rx_beat[l])
-          ^ link_ctl.hello[l];
-    end
-  end
 
 endmodule

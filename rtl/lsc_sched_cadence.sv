@@ -3,46 +3,47 @@
 module lsc_sched_cadence
   import lsc_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              round_sync,
-    input  logic              run_set,
-    input  logic              sync_en,
-    input  session_t          session,
-    input  round_t            start_round,
-    input  phase_t            deadline,
-    input  logic     [7:0]    link_timeout,
-    input  patch_cfg_t        patch_sw      [NumPatches],
-    input  logic              frame_open,
-           lsc_cadence_if.src cadence,
-    output logic              running,
-    output logic              boundary,
-    output phase_t            phase,
-    output round_t            round,
-    output patch_cfg_t        patch_cfg     [NumPatches],
-    output session_t          session_active,
-    output logic              sync_error
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    round_sync,
+    input  logic                    run_set,
+    input  logic                    sync_en,
+    input  session_t                session,
+    input  round_t                  start_round,
+    input  phase_t                  deadline,
+    input  logic              [7:0] link_timeout,
+    input  patch_cfg_t              patch_sw      [NumPatches],
+    input  logic                    frame_open,
+           lsc_cadence_if.src       cadence,
+    output logic                    running,
+    output logic                    boundary,
+    output phase_t                  phase,
+    output round_t                  round,
+    output patch_cfg_t              patch_cfg     [NumPatches],
+    output patch_cfg_t              patch_next    [NumPatches],
+    output session_t                session_active,
+    output logic                    sync_error
 );
 
   localparam phase_t LastPhase = phase_t'(RoundCycles - 1);
 
-  logic   armed;
-  logic   first_round;
-  bank_t  bank;
+  logic armed;
+  logic first_round;
+  bank_t bank;
   phase_t deadline_active;
-  logic   [7:0] timeout_active;
+  logic [7:0] timeout_active;
 
-  logic   start;
-  logic   round_end;
-  logic   running_next;
-  logic   armed_next;
+  logic start;
+  logic round_end;
+  logic running_next;
+  logic armed_next;
   phase_t phase_next;
   round_t round_next;
-  bank_t  bank_next;
-  logic   first_next;
+  bank_t bank_next;
+  logic first_next;
   phase_t deadline_next;
-  logic   [7:0] timeout_next;
-  logic   load_patch;
+  logic [7:0] timeout_next;
+  logic load_patch;
 
   // Start on a run write or sync pulse
   always_comb begin
@@ -119,6 +120,13 @@ module lsc_sched_cadence
         session_active <= session;
       end
       sync_error <= running && round_sync && phase != LastPhase;
+    end
+  end
+
+  // Show the table of the next cycle, which the grant ranks against in phase 63
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      patch_next[p] = load_patch ? patch_sw[p] : patch_cfg[p];
     end
   end
 

@@ -9,6 +9,7 @@ module lsc_sched_grant
     input  logic                               boundary,
     input  round_t                             round,
     input  patch_cfg_t                         patch_cfg      [NumPatches],
+    input  patch_cfg_t                         cfg_next       [NumPatches],
     input  head_t                              head           [NumPatches],
     input  qidx_t                              head_rank      [NumPatches],
     output logic              [NumPatches-1:0] pop,
@@ -24,68 +25,118 @@ module lsc_sched_grant
     output logic              [NumPatches-1:0] in_mask_next,
     output logic              [    NumCtx-1:0] ctx_active_next,
     output logic              [NumPatches-1:0] in_mask,
-    output logic              [    NumCtx-1:0] ctx_active
+    output logic              [    NumCtx-1:0] ctx_active,
+    // Pairings
+    input  pairing_t                           pair           [  NumPairs],
+    input  logic              [  NumPairs-1:0] pair_idle,
+    input  logic              [  NumPairs-1:0] ready_latched,
+    input  logic              [    NumCtx-1:0] reserved,
+    input  logic              [  NumPairs-1:0] start_merge,
+    input  logic              [  NumPairs-1:0] start_split,
+    input  logic              [  NumLinks-1:0] hello_recent,
+    output logic              [  NumPairs-1:0] grant_reserve,
+    output logic              [  NumPairs-1:0] grant_go,
+    output logic              [  NumPairs-1:0] grant_split_go,
+    output logic              [  NumPairs-1:0] grant_split,
+    output patch_t                             grant_patch    [  NumPairs],
+    output ctx_t                               grant_ctx      [  NumPairs],
+    output logic              [  NumPairs-1:0] grant_xx,
+    output op_id_t                             grant_id       [  NumPairs],
+    output entry_t                             grant_entry    [  NumPairs],
+    // Order counters
+    input  order_t                             started_all    [    NumCtx],
+    input  order_t                             started_cross  [    NumCtx],
+    input  order_t                             started_tag    [  NumPairs],
+    input  logic              [  NumPairs-1:0] marked,
+    output logic              [    NumCtx-1:0] leave_ctx,
+    output logic              [    NumCtx-1:0] leave_cross,
+    output logic              [  NumPairs-1:0] leave_tag,
+    // Retirement
+    output logic              [NumPatches-1:0] retire_req,
+    output logic              [NumPatches-1:0] retire_commit,
+    output op_id_t                             retire_id      [NumPatches],
+    input  logic              [NumPatches-1:0] retire_pop
 );
 
   localparam int unsigned PortW = $clog2(NumCtx);
+  localparam int unsigned CountBits = 4;
 
   // Patch rounds: state is the last decided round, state_cur the one before
-  patch_state_e                  state           [NumPatches];
-  patch_state_e                  state_cur       [NumPatches];
-  logic         [    CountW-1:0] left            [NumPatches];
+  patch_state_e                  state         [NumPatches];
+  patch_state_e                  state_cur     [NumPatches];
+  logic         [    CountW-1:0] left          [NumPatches];
   logic         [NumPatches-1:0] last_round;
-  logic                          merge_xx        [NumPatches];
-  logic                          basis_x         [NumPatches];
-  ctx_t                          merge_ctx       [NumPatches];
+  logic                          merge_xx      [NumPatches];
+  logic                          basis_x       [NumPatches];
+  ctx_t                          merge_ctx     [NumPatches];
   logic         [NumPatches-1:0] held;
 
   // Context rounds
-  ctx_mode_e                     mode            [    NumCtx];
-  dist_t                         ctx_left        [    NumCtx];
-
-  // Request view of each head, indexed by the instruction's patch A
-  queued_t                       instr           [NumPatches];
-  opcode_e                       opcode          [NumPatches];
-  patch_t                        patch_b         [NumPatches];
-  ctx_t                          ctx             [NumPatches];
-  dist_t                         length          [NumPatches];
-  logic         [NumPatches-1:0] two;
-  logic         [NumPatches-1:0] free;
-  logic         [NumPatches-1:0] merge_end;
-  logic         [NumPatches-1:0] needs_ctx;
-  logic         [NumPatches-1:0] needs_entry;
-  logic         [NumPatches-1:0] ready;
-  logic         [NumPatches-1:0] joined;
-
-  // The same, registered a cycle ahead of the boundary
-  logic         [NumPatches-1:0] ready_q;
-  logic         [NumPatches-1:0] joined_q;
-  logic         [NumPatches-1:0] older           [NumPatches];
-  logic         [NumPatches-1:0] claim_before    [NumPatches];
-
-  logic         [NumPatches-1:0] request;
-  logic         [NumPatches-1:0] ctx_ok;
-  logic         [NumPatches-1:0] entry_candidate;
-  logic         [NumPatches-1:0] grant;
-  logic         [       PortW:0] port            [NumPatches];
+  ctx_mode_e                     mode          [    NumCtx];
+  dist_t                         ctx_left      [    NumCtx];
+  ctx_link_t                     ctx_link      [    NumCtx];
+  logic         [    NumCtx-1:0] ctx_open;
   logic         [    NumCtx-1:0] ctx_free;
 
-  // Per-patch start and next round
+  // Patch views for the requests
+  logic         [NumPatches-1:0] free;
+  logic         [NumPatches-1:0] ends_soon;
+  logic         [NumPatches-1:0] merge_end;
+  logic         [NumPatches-1:0] near_end;
+
+  // Registered requests
+  queued_t                       instr         [NumPatches];
+  logic         [NumPatches-1:0] joined;
+  logic         [NumPatches-1:0] linked;
+  logic         [NumPatches-1:0] needs_entry;
+  logic         [NumPatches-1:0] kind_reserve;
+  logic         [NumPatches-1:0] kind_go;
+  logic         [NumPatches-1:0] kind_split_go;
+  logic         [NumPatches-1:0] kind_split;
+  logic         [NumPatches-1:0] sure;
+  logic         [NumPatches-1:0] late;
+  logic         [ CountBits-1:0] older_local   [NumPatches];
+  logic         [ CountBits-1:0] older_link    [NumPatches] [NumLinks];
+  logic         [    NumCtx-1:0] older_late    [NumPatches];
+
+  // Phase-0 grant
+  logic         [ CountBits-1:0] port          [NumPatches];
+  logic         [NumPatches-1:0] grant;
+  logic         [NumPatches-1:0] grant_local;
   logic         [NumPatches-1:0] start;
-  patch_state_e                  state_next      [NumPatches];
-  logic         [    CountW-1:0] left_next       [NumPatches];
-  logic         [NumPatches-1:0] last_next;
+  logic         [NumPatches-1:0] xpop;
   logic         [NumPatches-1:0] arm_pop;
   logic         [NumPatches-1:0] arm_hold;
 
-  // Per-context next round
-  ctx_mode_e                     mode_next       [    NumCtx];
-  dist_t                         ctx_left_next   [    NumCtx];
-  ctx_plan_t                     plan_next       [    NumCtx];
-  logic         [    NumCtx-1:0] ctx_grant;
+  // Starts promised by the pairings, per patch and per context
+  logic         [NumPatches-1:0] xmerge;
+  logic         [NumPatches-1:0] xsplit;
+  dist_t                         xlength       [NumPatches];
+  logic         [NumPatches-1:0] xmerge_xx;
+  logic         [NumPatches-1:0] xshorten;
+  logic         [    NumCtx-1:0] ctx_shorten;
+  logic         [    NumCtx-1:0] ctx_xmerge;
+  logic         [    NumCtx-1:0] ctx_xsplit;
+  ctx_plan_t                     ctx_xplan     [    NumCtx];
+  ctx_link_t                     ctx_xlink     [    NumCtx];
+  dist_t                         ctx_xlength   [    NumCtx];
+
+  // Next rounds
+  patch_state_e                  state_next    [NumPatches];
+  logic         [    CountW-1:0] left_next     [NumPatches];
+  logic         [NumPatches-1:0] last_next;
+  ctx_mode_e                     mode_next     [    NumCtx];
+  dist_t                         ctx_left_next [    NumCtx];
+  ctx_plan_t                     plan_next     [    NumCtx];
+  ctx_link_t                     link_next     [    NumCtx];
+  logic         [    NumCtx-1:0] ctx_start;
 
   function automatic logic idle_like(patch_state_e value);
     return value == PatchIdle || value == PatchHeld;
+  endfunction
+
+  function automatic dist_t larger(dist_t a, dist_t b);
+    return (b > a) ? b : a;
   endfunction
 
   // Find patches free after this round
@@ -94,79 +145,11 @@ module lsc_sched_grant
       free[p] = state[p] == PatchIdle || state[p] == PatchHeld || state[p] == PatchSplit ||
           state[p] == PatchMeasure ||
           ((state[p] == PatchRotate || state[p] == PatchWait) && last_round[p]);
+      ends_soon[p] = free[p] && state[p] != PatchHeld ||
+          ((state[p] == PatchRotate || state[p] == PatchWait) && !last_round[p] &&
+           left[p] == CountW'(1));
       merge_end[p] = (state[p] == PatchMerge && last_round[p]) || state[p] == PatchMerged;
-    end
-  end
-
-  // Decode the heads
-  always_comb begin
-    for (int p = 0; p < NumPatches; p++) begin
-      instr[p] = head[p].instr;
-      opcode[p] = instr[p].opcode;
-      patch_b[p] = instr[p].patch_b;
-      ctx[p] = instr[p].ctx;
-      two[p] = two_patch(opcode[p]);
-      needs_ctx[p] = opcode[p] inside {OpMergeZz, OpMergeXx, OpMeasure};
-      needs_entry[p] = needs_ctx[p] || opcode[p] == OpSplit;
-      length[p] = patch_cfg[p].distance;
-      if (two[p] && patch_cfg[patch_b[p]].distance > length[p]) begin
-        length[p] = patch_cfg[patch_b[p]].distance;
-      end
-    end
-  end
-
-  // Evaluate the steady request conditions
-  always_comb begin
-    for (int p = 0; p < NumPatches; p++) begin
-      logic owner;
-      owner = head[p].valid && instr[p].patch_a == patch_t'(p);
-      joined[p] = head[p].valid && head[instr[p].patch_a].valid &&
-          head[instr[p].patch_a].entry == head[p].entry;
-      case (opcode[p])
-        OpMergeZz, OpMergeXx: ready[p] = free[p] && free[patch_b[p]];
-        OpSplit: begin
-          ready[p] = merge_end[p] && merge_end[patch_b[p]] && merge_ctx[p] == ctx[p] &&
-              merge_ctx[patch_b[p]] == ctx[p];
-        end
-        OpMeasure, OpRotate, OpIdle: ready[p] = free[p];
-        default: ready[p] = 1'b0;
-      endcase
-      ready[p] = ready[p] && owner &&
-          (!two[p] || (head[patch_b[p]].valid && head[patch_b[p]].entry == head[p].entry));
-    end
-  end
-
-  // Register them with the push order of the heads. A head must stay in place
-  // for a cycle before it requests, so these are never stale at the boundary.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ready_q  <= '0;
-      joined_q <= '0;
-      for (int i = 0; i < NumPatches; i++) begin
-        older[i] <= '0;
-        claim_before[i] <= '0;
-      end
-    end else begin
-      ready_q  <= ready;
-      joined_q <= joined;
-      for (int i = 0; i < NumPatches; i++) begin
-        for (int j = 0; j < NumPatches; j++) begin
-          older[i][j] <= head_rank[i] < head_rank[j];
-          claim_before[i][j] <= i != j && needs_ctx[i] && needs_ctx[j] && ctx[i] == ctx[j] &&
-              head_rank[i] < head_rank[j];
-        end
-      end
-    end
-  end
-
-  // Raise requests at the boundary
-  always_comb begin
-    for (int p = 0; p < NumPatches; p++) begin
-      logic patch_ok;
-      logic partner_ok;
-      patch_ok   = head[p].valid && !held[p] && patch_cfg[p].enable;
-      partner_ok = head[patch_b[p]].valid && !held[patch_b[p]] && patch_cfg[patch_b[p]].enable;
-      request[p] = boundary && ready_q[p] && patch_ok && (!two[p] || partner_ok);
+      near_end[p] = merge_end[p] || (state[p] == PatchMerge && left[p] == CountW'(1));
     end
   end
 
@@ -175,38 +158,208 @@ module lsc_sched_grant
   // phase 0.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_free[c] = !(ctx_busy[c] && !ctx_done[c]) && mode[c] != CtxMerge && mode[c] != CtxMerged;
+      ctx_free[c] = !(ctx_open[c] && !ctx_done[c]) && !reserved[c] && mode[c] != CtxMerge &&
+          mode[c] != CtxMerged;
     end
   end
 
-  // Grant oldest first within contexts and entries
+  lsc_sched_request u_request (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head         (head),
+      .head_rank    (head_rank),
+      .free         (free),
+      .ends_soon    (ends_soon),
+      .merge_end    (merge_end),
+      .near_end     (near_end),
+      .merge_ctx    (merge_ctx),
+      .held         (held),
+      .release_patch(release_patch),
+      .cfg_next     (cfg_next),
+      .ctx_free     (ctx_free),
+      .pair         (pair),
+      .pair_idle    (pair_idle),
+      .ready_latched(ready_latched),
+      .started_all  (started_all),
+      .started_cross(started_cross),
+      .started_tag  (started_tag),
+      .marked       (marked),
+      .instr        (instr),
+      .joined       (joined),
+      .linked       (linked),
+      .needs_entry  (needs_entry),
+      .kind_reserve (kind_reserve),
+      .kind_go      (kind_go),
+      .kind_split_go(kind_split_go),
+      .kind_split   (kind_split),
+      .sure         (sure),
+      .late         (late),
+      .older_local  (older_local),
+      .older_link   (older_link),
+      .older_late   (older_late),
+      .retire_req   (retire_req),
+      .retire_commit(retire_commit),
+      .retire_id    (retire_id)
+  );
+
+  // Grant at the boundary. The requests were ranked in the cycle before, so
+  // only a context freed since then, the free entry count and a HELLO remain.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
-      logic older_claim;
-      older_claim = 1'b0;
-      for (int j = 0; j < NumPatches; j++) begin
-        older_claim |= request[j] && claim_before[j][i];
-      end
-      ctx_ok[i] = !needs_ctx[i] || (ctx_free[ctx[i]] && !older_claim);
-      entry_candidate[i] = request[i] && needs_entry[i] && ctx_ok[i];
-    end
-    for (int i = 0; i < NumPatches; i++) begin
-      port[i] = '0;
-      for (int j = 0; j < NumPatches; j++) begin
-        if (j != i && entry_candidate[j] && older[j][i]) begin
-          port[i] += 1'b1;
+      logic [CountBits-1:0] count;
+      logic ok;
+      logic masked;
+      count = older_local[i];
+      for (int l = 0; l < NumLinks; l++) begin
+        if (!hello_recent[l]) begin
+          count += older_link[i][l];
         end
       end
-      grant[i] = request[i] && ctx_ok[i] &&
-          (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
+      for (int c = 0; c < NumCtx; c++) begin
+        if (older_late[i][c] && ctx_free[c]) begin
+          count += 1'b1;
+        end
+      end
+      port[i] = count;
+      masked = linked[i] && hello_recent[instr[i].link_west];
+      ok = (sure[i] || (late[i] && ctx_free[instr[i].ctx])) && !masked;
+      grant[i] = boundary && ok && (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
+      grant_local[i] = grant[i] && !linked[i];
     end
   end
 
-  // Start the granted patches
+  // Hand linked-instance grants to the pairings
+  always_comb begin
+    for (int k = 0; k < NumPairs; k++) begin
+      grant_reserve[k] = 1'b0;
+      grant_go[k] = 1'b0;
+      grant_split_go[k] = 1'b0;
+      grant_split[k] = 1'b0;
+      grant_patch[k] = '0;
+      grant_ctx[k] = '0;
+      grant_xx[k] = 1'b0;
+      grant_id[k] = '0;
+      grant_entry[k] = '0;
+      for (int i = 0; i < NumPatches; i++) begin
+        if (grant[i] && linked[i] && pair_of(instr[i].link_west, instr[i].tag) == pair_t'(k)) begin
+          grant_reserve[k] = kind_reserve[i];
+          grant_go[k] = kind_go[i];
+          grant_split_go[k] = kind_split_go[i];
+          grant_split[k] = kind_split[i];
+          grant_patch[k] = patch_t'(i);
+          grant_ctx[k] = instr[i].ctx;
+          grant_xx[k] = instr[i].opcode == OpMergeXx;
+          grant_id[k] = instr[i].op_id;
+          grant_entry[k] = alloc.free_idx[port[i][PortW-1:0]];
+        end
+      end
+    end
+  end
+
+  // Collect the promised starts of the pairings
+  always_comb begin
+    xmerge = '0;
+    xsplit = '0;
+    xmerge_xx = '0;
+    xshorten = '0;
+    ctx_shorten = '0;
+    ctx_xmerge = '0;
+    ctx_xsplit = '0;
+    for (int x = 0; x < NumPatches; x++) begin
+      xlength[x] = '0;
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_xplan[c]   = '0;
+      ctx_xlink[c]   = '0;
+      ctx_xlength[c] = '0;
+    end
+    for (int k = 0; k < NumPairs; k++) begin
+      patch_t x;
+      ctx_t   c;
+      logic   owner;
+      x = pair[k].patch;
+      c = pair[k].ctx;
+      owner = pair[k].role == RoleOwner;
+      // Cut a broken owner's merge short so that its next round is its last.
+      // Its commit entry then sees the end of its active rounds in the plan.
+      if (boundary && owner && pair[k].step == PairRunning && pair[k].broken &&
+          !hello_recent[k/NumLinkTags] && mode[c] == CtxMerge && ctx_left[c] != '0) begin
+        xshorten[x] = 1'b1;
+        ctx_shorten[c] = 1'b1;
+      end
+      if (start_merge[k]) begin
+        xmerge[x] = 1'b1;
+        xlength[x] = pair[k].length;
+        xmerge_xx[x] = pair[k].merge_xx;
+        ctx_xmerge[c] = 1'b1;
+        ctx_xlength[c] = pair[k].length;
+        ctx_xplan[c] = '{
+            active: 1'b1,
+            entry_valid: owner,
+            entry: owner ? pair[k].merge_entry : '0,
+            op_id: owner ? pair[k].merge_id : '0,
+            parity_round: 1'b1,
+            last_round: owner && pair[k].length == dist_t'(1)
+        };
+      end
+      if (start_split[k] || grant_split[k]) begin
+        xsplit[x] = 1'b1;
+        ctx_xsplit[c] = 1'b1;
+        ctx_xplan[c] = '{
+            active: 1'b1,
+            entry_valid: owner,
+            entry: !owner ? '0 : grant_split[k] ? grant_entry[k] : pair[k].split_entry,
+            op_id: !owner ? '0 : grant_split[k] ? grant_id[k] : pair[k].split_id,
+            parity_round: 1'b1,
+            last_round: 1'b1
+        };
+      end
+      if (start_merge[k] || start_split[k] || grant_split[k]) begin
+        ctx_xlink[c] = '{
+            role: pair[k].role,
+            link_west: k >= NumLinkTags,
+            tag: link_tag_t'(k % NumLinkTags),
+            epoch: pair[k].epoch,
+            split_round: start_split[k] || grant_split[k]
+        };
+      end
+    end
+  end
+
+  // Start the granted patches. A partner's split leaves its queue when its
+  // promised split starts.
   always_comb begin
     for (int x = 0; x < NumPatches; x++) begin
-      start[x]   = joined_q[x] && head[x].valid && grant[instr[x].patch_a];
-      h_start[x] = start[x] && opcode[x] == OpRotate;
+      start[x] = joined[x] && grant_local[instr[x].patch_a];
+      h_start[x] = start[x] && instr[x].opcode == OpRotate;
+      xpop[x] = grant[x] && linked[x];
+      if (xsplit[x] && head[x].valid && head[x].instr.opcode == OpSplit &&
+          head[x].instr.role == RolePartner && head[x].instr.patch_a == patch_t'(x)) begin
+        xpop[x] = 1'b1;
+      end
+    end
+  end
+
+  // Count takers leaving the queue for the order rule
+  always_comb begin
+    leave_ctx   = '0;
+    leave_cross = '0;
+    leave_tag   = '0;
+    for (int x = 0; x < NumPatches; x++) begin
+      logic gone;
+      gone = (start[x] && instr[x].patch_a == patch_t'(x)) || (grant[x] && linked[x]);
+      if (gone && takes_ctx(instr[x].opcode)) begin
+        leave_ctx[instr[x].ctx] = 1'b1;
+        if (linked[x]) begin
+          leave_cross[instr[x].ctx] = 1'b1;
+          leave_tag[pair_of(instr[x].link_west, instr[x].tag)] = 1'b1;
+        end
+      end
+      if (retire_pop[x] && takes_ctx(head[x].instr.opcode)) begin
+        leave_ctx[head[x].instr.ctx] = 1'b1;
+        leave_cross[head[x].instr.ctx] = 1'b1;
+        leave_tag[pair_of(head[x].instr.link_west, head[x].instr.tag)] = 1'b1;
+      end
     end
   end
 
@@ -220,8 +373,8 @@ module lsc_sched_grant
       logic round_free;
       holding = held[x] && !release_patch[x];
       round_free = idle_like(state[x]) && (boundary || idle_like(state_cur[x]));
-      if (head[x].valid && opcode[x] == OpCond && !holding) begin
-        if (instr[x].cond_pauli) begin
+      if (head[x].valid && head[x].instr.opcode == OpCond && !holding) begin
+        if (head[x].instr.cond_pauli) begin
           arm_pop[x] = 1'b1;
         end else if (patch_cfg[x].enable && round_free) begin
           arm_pop[x]  = 1'b1;
@@ -229,21 +382,29 @@ module lsc_sched_grant
         end
       end
     end
-    pop = start | arm_pop;
+    pop = start | xpop | arm_pop | retire_pop;
   end
 
   // Decide each patch's next round
   always_comb begin
     for (int x = 0; x < NumPatches; x++) begin
+      dist_t length;
+      length = larger(patch_cfg[instr[x].patch_a].distance, patch_cfg[instr[x].patch_b].distance);
       state_next[x] = PatchIdle;
-      left_next[x]  = '0;
-      last_next[x]  = 1'b1;
+      left_next[x] = '0;
+      last_next[x] = 1'b1;
       if (held[x] || arm_hold[x]) begin
         state_next[x] = PatchHeld;
+      end else if (xsplit[x]) begin
+        state_next[x] = PatchSplit;
+      end else if (xmerge[x]) begin
+        state_next[x] = PatchMerge;
+        left_next[x]  = CountW'(xlength[x]) - 1'b1;
+        last_next[x]  = xlength[x] == dist_t'(1);
       end else if (state[x] == PatchMerge && !last_round[x]) begin
         state_next[x] = PatchMerge;
-        left_next[x]  = left[x] - 1'b1;
-        last_next[x]  = left[x] == CountW'(1);
+        left_next[x]  = xshorten[x] ? '0 : left[x] - 1'b1;
+        last_next[x]  = xshorten[x] || left[x] == CountW'(1);
       end else if (merge_end[x]) begin
         state_next[x] = start[x] ? PatchSplit : PatchMerged;
       end else if ((state[x] == PatchRotate || state[x] == PatchWait) && !last_round[x]) begin
@@ -251,11 +412,11 @@ module lsc_sched_grant
         left_next[x]  = left[x] - 1'b1;
         last_next[x]  = left[x] == CountW'(1);
       end else if (start[x]) begin
-        case (opcode[x])
+        case (instr[x].opcode)
           OpMergeZz, OpMergeXx: begin
             state_next[x] = PatchMerge;
-            left_next[x]  = CountW'(length[instr[x].patch_a]) - 1'b1;
-            last_next[x]  = length[instr[x].patch_a] == dist_t'(1);
+            left_next[x]  = CountW'(length) - 1'b1;
+            last_next[x]  = length == dist_t'(1);
           end
           OpMeasure: state_next[x] = PatchMeasure;
           OpRotate: begin
@@ -265,8 +426,8 @@ module lsc_sched_grant
           end
           default: begin
             state_next[x] = PatchWait;
-            left_next[x]  = instr[x].count - 1'b1;
-            last_next[x]  = instr[x].count == CountW'(1);
+            left_next[x]  = instr[x].aux - 1'b1;
+            last_next[x]  = instr[x].aux == CountW'(1);
           end
         endcase
       end
@@ -278,7 +439,7 @@ module lsc_sched_grant
     for (int x = 0; x < NumPatches; x++) begin
       logic xx;
       logic bx;
-      xx = start[x] ? opcode[x] == OpMergeXx : merge_xx[x];
+      xx = xmerge[x] ? xmerge_xx[x] : start[x] ? instr[x].opcode == OpMergeXx : merge_xx[x];
       bx = start[x] ? instr[x].basis_x : basis_x[x];
       in_mask_next[x] = patch_cfg[x].enable && state_next[x] != PatchMeasure;
       case (state_next[x])
@@ -300,22 +461,27 @@ module lsc_sched_grant
       logic split_start;
       logic [PortW-1:0] split_port;
       op_id_t split_id;
+      logic partner;
       mode_next[c] = CtxNone;
       ctx_left_next[c] = '0;
       plan_next[c] = '0;
+      link_next[c] = '0;
       split_start = 1'b0;
       split_port = '0;
       split_id = '0;
-      ctx_grant[c] = 1'b0;
+      ctx_start[c] = 1'b0;
+      partner = ctx_link[c].role == RolePartner;
       for (int i = 0; i < NumPatches; i++) begin
-        if (grant[i] && ctx[i] == ctx_t'(c)) begin
-          case (opcode[i])
+        dist_t length;
+        length = larger(patch_cfg[instr[i].patch_a].distance, patch_cfg[instr[i].patch_b].distance);
+        if (grant_local[i] && instr[i].ctx == ctx_t'(c)) begin
+          case (instr[i].opcode)
             OpMergeZz, OpMergeXx: begin
               mode_next[c] = CtxMerge;
-              ctx_left_next[c] = length[i] - 1'b1;
+              ctx_left_next[c] = length - 1'b1;
               plan_next[c].entry = alloc.free_idx[port[i][PortW-1:0]];
               plan_next[c].op_id = instr[i].op_id;
-              plan_next[c].last_round = length[i] == dist_t'(1);
+              plan_next[c].last_round = length == dist_t'(1);
             end
             OpMeasure: begin
               mode_next[c] = CtxMeasure;
@@ -333,18 +499,30 @@ module lsc_sched_grant
         end
       end
       if (mode_next[c] != CtxNone) begin
-        ctx_grant[c] = 1'b1;
+        ctx_start[c] = 1'b1;
         plan_next[c].active = 1'b1;
         plan_next[c].entry_valid = 1'b1;
         plan_next[c].parity_round = 1'b1;
+      end else if (ctx_xmerge[c]) begin
+        ctx_start[c] = 1'b1;
+        mode_next[c] = CtxMerge;
+        ctx_left_next[c] = ctx_xlength[c] - 1'b1;
+        plan_next[c] = ctx_xplan[c];
+        link_next[c] = ctx_xlink[c];
+      end else if (ctx_xsplit[c] && (mode[c] == CtxMerge || mode[c] == CtxMerged)) begin
+        mode_next[c] = CtxSplit;
+        plan_next[c] = ctx_xplan[c];
+        link_next[c] = ctx_xlink[c];
       end else if (mode[c] == CtxMerge && ctx_left[c] != '0) begin
         mode_next[c] = CtxMerge;
-        ctx_left_next[c] = ctx_left[c] - 1'b1;
+        ctx_left_next[c] = ctx_shorten[c] ? '0 : ctx_left[c] - 1'b1;
         plan_next[c] = plan.ctx[c];
         plan_next[c].parity_round = 1'b0;
-        plan_next[c].last_round = ctx_left[c] == dist_t'(1);
+        plan_next[c].last_round = (ctx_shorten[c] || ctx_left[c] == dist_t'(1)) && !partner;
+        link_next[c] = ctx_link[c];
       end else if (mode[c] == CtxMerge || mode[c] == CtxMerged) begin
         plan_next[c].active = 1'b1;
+        link_next[c] = ctx_link[c];
         if (split_start) begin
           mode_next[c] = CtxSplit;
           plan_next[c].entry_valid = 1'b1;
@@ -381,9 +559,12 @@ module lsc_sched_grant
         left[x] <= left_next[x];
         last_round[x] <= last_next[x];
         if (start[x]) begin
-          merge_xx[x]  <= opcode[x] == OpMergeXx;
+          merge_xx[x]  <= instr[x].opcode == OpMergeXx;
           basis_x[x]   <= instr[x].basis_x;
-          merge_ctx[x] <= ctx[x];
+          merge_ctx[x] <= instr[x].ctx;
+        end
+        if (xmerge[x]) begin
+          merge_xx[x] <= xmerge_xx[x];
         end
       end
       in_mask <= in_mask_next;
@@ -408,30 +589,34 @@ module lsc_sched_grant
     end
   end
 
-  // Step the contexts
+  // Step the contexts. A reserved context shows busy to the map swap.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
         mode[c] <= CtxNone;
         ctx_left[c] <= '0;
+        ctx_link[c] <= '0;
         plan.ctx[c] <= '0;
         plan.xlink[c] <= '0;
       end
-      ctx_busy   <= '0;
+      ctx_open   <= '0;
       ctx_active <= '0;
     end else begin
       if (boundary) begin
         for (int c = 0; c < NumCtx; c++) begin
           mode[c] <= mode_next[c];
           ctx_left[c] <= ctx_left_next[c];
+          ctx_link[c] <= link_next[c];
           plan.ctx[c] <= plan_next[c];
-          plan.xlink[c] <= '0;
+          plan.xlink[c] <= link_next[c];
         end
         ctx_active <= ctx_active_next;
       end
-      ctx_busy <= (ctx_busy & ~ctx_done) | ctx_grant;
+      ctx_open <= (ctx_open & ~ctx_done) | ctx_start;
     end
   end
+
+  assign ctx_busy = ctx_open | reserved;
 
   // Send the plan in phase 1
   always_ff @(posedge clk) begin
@@ -460,7 +645,7 @@ module lsc_sched_grant
       for (int k = 0; k < NumCtx; k++) begin
         alloc.valid[k] <= 1'b0;
         for (int i = 0; i < NumPatches; i++) begin
-          if (grant[i] && needs_entry[i] && port[i] == (PortW + 1)'(k)) begin
+          if (grant[i] && needs_entry[i] && port[i] == CountBits'(k)) begin
             alloc.valid[k]  <= 1'b1;
             alloc.entry[k]  <= alloc.free_idx[k];
             alloc.op_id[k]  <= instr[i].op_id;

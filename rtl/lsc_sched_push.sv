@@ -13,6 +13,9 @@ module lsc_sched_push
     input  logic                       id_in_flight,
     input  logic                       cond_ok,
     input  refuse_e                    cond_reason,
+    input  order_t                     pushed_all  [  NumCtx],
+    input  order_t                     pushed_cross[  NumCtx],
+    input  order_t                     pushed_tag  [NumPairs],
     output logic                       push_ok,
     output refuse_e                    push_reason,
     output logic                       accept,
@@ -23,28 +26,32 @@ module lsc_sched_push
 );
 
   // Merge pushed without its split, per patch
-  logic   [NumPatches-1:0] pending;
-  patch_t                  partner      [NumPatches];
-  ctx_t                    merge_ctx    [NumPatches];
+  logic      [NumPatches-1:0] pending;
+  patch_t                     partner      [NumPatches];
+  ctx_t                       merge_ctx    [NumPatches];
+  role_e                      merge_role   [NumPatches];
+  logic                       merge_west   [NumPatches];
+  link_tag_t                  merge_tag    [NumPatches];
 
-  logic   [           3:0] opcode_raw;
-  logic   [           1:0] role;
-  gate_t                   gate;
-  logic                    is_merge;
-  logic                    is_split;
-  logic                    is_measure;
-  logic                    is_cond;
-  logic                    two;
-  logic                    needs_id;
-  logic                    bad_field;
-  logic                    not_built;
-  logic                    bad_sequence;
+  logic      [           3:0] opcode_raw;
+  gate_t                      gate;
+  logic      [    CountW-1:0] count;
+  logic                       is_merge;
+  logic                       is_split;
+  logic                       is_measure;
+  logic                       is_cond;
+  logic                       two;
+  logic                       linked;
+  logic                       local_two;
+  logic                       needs_id;
+  logic                       bad_field;
+  logic                       bad_sequence;
 
   // Decode the instruction
   always_comb begin
     opcode_raw = push_instr[InstrOpLsb+:4];
-    role = push_instr[InstrRoleLsb+:2];
     gate = push_instr[InstrCondGateLsb+:GateW];
+    count = push_instr[InstrCountLsb+:CountW];
     entry.opcode = opcode_e'(opcode_raw);
     entry.patch_a = push_instr[InstrPatchALsb+:PatchW];
     entry.patch_b = push_instr[InstrPatchBLsb+:PatchW];
@@ -52,8 +59,10 @@ module lsc_sched_push
     entry.op_id = push_instr[InstrOpIdLsb+:OpIdW];
     entry.target = push_instr[InstrTargetLsb+:PatchW];
     entry.pauli = push_instr[InstrPauliLsb+:2];
+    entry.role = role_e'(push_instr[InstrRoleLsb+:2]);
+    entry.link_west = push_instr[InstrLinkWestBit];
+    entry.tag = push_instr[InstrLinkTagLsb+:LinkTagW];
     entry.basis_x = push_instr[InstrBasisXBit];
-    entry.count = push_instr[InstrCountLsb+:CountW];
     entry.cond_pauli = push_instr[InstrCondPauliBit];
     entry.cond_idx = cond_idx;
     is_merge = entry.opcode == OpMergeZz || entry.opcode == OpMergeXx;
@@ -61,36 +70,60 @@ module lsc_sched_push
     is_measure = entry.opcode == OpMeasure;
     is_cond = entry.opcode == OpCond;
     two = is_merge || is_split;
-    needs_id = two || is_measure;
+    linked = two && entry.role != RoleLocal;
+    local_two = two && !linked;
+    needs_id = local_two || is_measure || (two && entry.role == RoleOwner);
+  end
+
+  // Stamp takers with the order counters
+  always_comb begin
+    entry.aux = count;
+    if (takes_ctx(entry.opcode)) begin
+      entry.aux = '0;
+      if (linked) begin
+        entry.aux[OrderCtxLsb+:OrderW] = pushed_all[entry.ctx];
+        entry.aux[OrderTagLsb+:OrderW] = pushed_tag[pair_of(entry.link_west, entry.tag)];
+      end else begin
+        entry.aux[OrderCtxLsb+:OrderW] = pushed_cross[entry.ctx];
+      end
+    end
   end
 
   // Check the fields
   always_comb begin
     bad_field = opcode_raw > 4'(OpCond);
     if (two) begin
+      bad_field |= push_instr[InstrRoleLsb+:2] == 2'd3;
+    end
+    if (local_two) begin
       bad_field |= entry.patch_a == entry.patch_b;
       bad_field |= entry.target != entry.patch_a && entry.target != entry.patch_b;
     end
-    if (is_measure) begin
+    if ((two && entry.role == RoleOwner) || is_measure) begin
       bad_field |= entry.target != entry.patch_a;
     end
     if (entry.opcode == OpIdle) begin
-      bad_field |= entry.count == '0;
+      bad_field |= count == '0;
     end
     if (is_cond) begin
       bad_field |= !entry.cond_pauli && gate == '0;
       bad_field |= push_instr[InstrCondCodeLsb+:3] == 3'd7;
     end
-    not_built = two && role != 2'(RoleLocal);
   end
 
   // Check the merge sequence
   always_comb begin
     if (is_merge) begin
-      bad_sequence = pending[entry.patch_a] || pending[entry.patch_b];
+      bad_sequence = pending[entry.patch_a] || (local_two && pending[entry.patch_b]);
     end else if (is_split) begin
-      bad_sequence = !pending[entry.patch_a] || partner[entry.patch_a] != entry.patch_b ||
+      bad_sequence = !pending[entry.patch_a] || merge_role[entry.patch_a] != entry.role ||
           merge_ctx[entry.patch_a] != entry.ctx;
+      if (linked) begin
+        bad_sequence |= merge_west[entry.patch_a] != entry.link_west ||
+            merge_tag[entry.patch_a] != entry.tag;
+      end else begin
+        bad_sequence |= partner[entry.patch_a] != entry.patch_b;
+      end
     end else begin
       bad_sequence = pending[entry.patch_a];
     end
@@ -101,8 +134,6 @@ module lsc_sched_push
     push_reason = RefuseNone;
     if (bad_field) begin
       push_reason = RefuseBadField;
-    end else if (not_built) begin
-      push_reason = RefuseNotBuilt;
     end else if (bad_sequence) begin
       push_reason = RefuseSequence;
     end else if (queue_full) begin
@@ -122,7 +153,7 @@ module lsc_sched_push
   always_comb begin
     push_patches = '0;
     push_patches[entry.patch_a] = 1'b1;
-    if (two) begin
+    if (local_two) begin
       push_patches[entry.patch_b] = 1'b1;
     end
   end
@@ -132,24 +163,34 @@ module lsc_sched_push
     if (!rst_n) begin
       pending <= '0;
       for (int p = 0; p < NumPatches; p++) begin
-        partner[p]   <= '0;
-        merge_ctx[p] <= '0;
+        partner[p]    <= '0;
+        merge_ctx[p]  <= '0;
+        merge_role[p] <= RoleLocal;
+        merge_west[p] <= 1'b0;
+        merge_tag[p]  <= '0;
       end
     end else if (accept && is_merge) begin
-      pending[entry.patch_a]   <= 1'b1;
-      partner[entry.patch_a]   <= entry.patch_b;
-      merge_ctx[entry.patch_a] <= entry.ctx;
-      pending[entry.patch_b]   <= 1'b1;
-      partner[entry.patch_b]   <= entry.patch_a;
-      merge_ctx[entry.patch_b] <= entry.ctx;
+      pending[entry.patch_a]    <= 1'b1;
+      partner[entry.patch_a]    <= entry.patch_b;
+      merge_ctx[entry.patch_a]  <= entry.ctx;
+      merge_role[entry.patch_a] <= entry.role;
+      merge_west[entry.patch_a] <= entry.link_west;
+      merge_tag[entry.patch_a]  <= entry.tag;
+      if (local_two) begin
+        pending[entry.patch_b]    <= 1'b1;
+        partner[entry.patch_b]    <= entry.patch_a;
+        merge_ctx[entry.patch_b]  <= entry.ctx;
+        merge_role[entry.patch_b] <= RoleLocal;
+      end
     end else if (accept && is_split) begin
       pending[entry.patch_a] <= 1'b0;
-      pending[entry.patch_b] <= 1'b0;
+      if (local_two) begin
+        pending[entry.patch_b] <= 1'b0;
+      end
     end
   end
 
-  // Link fields are used once cross-instance roles are built
   logic unused_fields;
-  assign unused_fields = ^{push_instr[InstrLinkWestBit], push_instr[InstrLinkTagLsb+:2], push_instr[27:16]};
+  assign unused_fields = ^push_instr[27:16];
 
 endmodule

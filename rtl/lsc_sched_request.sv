@@ -1,0 +1,263 @@
+// Round requests, ranked ahead of the boundary
+
+module lsc_sched_request
+  import lsc_pkg::*;
+  import lsc_sched_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  head_t                       head         [NumPatches],
+    input  qidx_t                       head_rank    [NumPatches],
+    // Patch and context state
+    input  logic       [NumPatches-1:0] free,
+    input  logic       [NumPatches-1:0] ends_soon,
+    input  logic       [NumPatches-1:0] merge_end,
+    input  logic       [NumPatches-1:0] near_end,
+    input  ctx_t                        merge_ctx    [NumPatches],
+    input  logic       [NumPatches-1:0] held,
+    input  logic       [NumPatches-1:0] release_patch,
+    input  patch_cfg_t                  cfg_next     [NumPatches],
+    input  logic       [    NumCtx-1:0] ctx_free,
+    // Pairings and order counters
+    input  pairing_t                    pair         [  NumPairs],
+    input  logic       [  NumPairs-1:0] pair_idle,
+    input  logic       [  NumPairs-1:0] ready_latched,
+    input  order_t                      started_all  [    NumCtx],
+    input  order_t                      started_cross[    NumCtx],
+    input  order_t                      started_tag  [  NumPairs],
+    input  logic       [  NumPairs-1:0] marked,
+    // Decoded heads, registered
+    output queued_t                     instr        [NumPatches],
+    output logic       [NumPatches-1:0] joined,
+    output logic       [NumPatches-1:0] linked,
+    output logic       [NumPatches-1:0] needs_entry,
+    output logic       [NumPatches-1:0] kind_reserve,
+    output logic       [NumPatches-1:0] kind_go,
+    output logic       [NumPatches-1:0] kind_split_go,
+    output logic       [NumPatches-1:0] kind_split,
+    // Ranked requests, registered
+    output logic       [NumPatches-1:0] sure,
+    output logic       [NumPatches-1:0] late,
+    output logic       [           3:0] older_local  [NumPatches],
+    output logic       [           3:0] older_link   [NumPatches][NumLinks],
+    output logic       [    NumCtx-1:0] older_late   [NumPatches],
+    // Heads to retire
+    output logic       [NumPatches-1:0] retire_req,
+    output logic       [NumPatches-1:0] retire_commit,
+    output op_id_t                      retire_id    [NumPatches]
+);
+
+  localparam int unsigned CountBits = 4;
+
+  logic [NumPatches-1:0] ready;
+  logic [NumPatches-1:0] two;
+  logic [NumPatches-1:0] needs_ctx;
+  logic [NumPatches-1:0] ready_q;
+  logic [NumPatches-1:0] valid_q;
+  logic [NumPatches-1:0] older       [NumPatches];
+  logic [NumPatches-1:0] claim_before[NumPatches];
+
+  logic [NumPatches-1:0] request;
+  logic [NumPatches-1:0] older_claim;
+  logic [NumPatches-1:0] cand_sure;
+  logic [NumPatches-1:0] cand_late;
+  logic [NumPatches-1:0] sure_next;
+  logic [NumPatches-1:0] late_next;
+
+  // Decode the heads
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      logic head_here;
+      head_here = head[p].valid && head[p].instr.patch_a == patch_t'(p);
+      ready[p]  = 1'b0;
+      if (!is_cross(head[p].instr.opcode, head[p].instr.role)) begin
+        case (head[p].instr.opcode)
+          OpMergeZz, OpMergeXx: ready[p] = free[p] && free[head[p].instr.patch_b];
+          OpSplit: begin
+            ready[p] = merge_end[p] && merge_end[head[p].instr.patch_b] && merge_ctx[p] == head[p].instr.ctx &&
+                merge_ctx[head[p].instr.patch_b] == head[p].instr.ctx;
+          end
+          OpMeasure, OpRotate, OpIdle: ready[p] = free[p];
+          default: ready[p] = 1'b0;
+        endcase
+        if (takes_ctx(head[p].instr.opcode)) begin
+          ready[p] &= started_cross[head[p].instr.ctx] == head[p].instr.aux[OrderCtxLsb+:OrderW];
+        end
+        if (two_patch(head[p].instr.opcode)) begin
+          ready[p] &= head[head[p].instr.patch_b].valid && head[head[p].instr.patch_b].entry == head[p].entry;
+        end
+      end
+      ready[p] &= head_here;
+    end
+  end
+
+  // Register the heads with their requests and push order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+      valid_q <= '0;
+      joined <= '0;
+      two <= '0;
+      linked <= '0;
+      needs_ctx <= '0;
+      needs_entry <= '0;
+      kind_reserve <= '0;
+      kind_go <= '0;
+      kind_split_go <= '0;
+      kind_split <= '0;
+      for (int i = 0; i < NumPatches; i++) begin
+        instr[i] <= '0;
+        older[i] <= '0;
+        claim_before[i] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPatches; p++) begin
+        pair_t k;
+        logic  head_here;
+        logic  in_order;
+        k = pair_of(head[p].instr.link_west, head[p].instr.tag);
+        head_here = head[p].valid && head[p].instr.patch_a == patch_t'(p);
+        in_order = started_all[head[p].instr.ctx] == head[p].instr.aux[OrderCtxLsb+:OrderW] && started_tag[k] == head[p].instr.aux[OrderTagLsb+:OrderW] &&
+            !marked[k] && pair_idle[k];
+        instr[p] <= head[p].instr;
+        valid_q[p] <= head[p].valid;
+        joined[p] <= head[p].valid && head[head[p].instr.patch_a].valid &&
+            head[head[p].instr.patch_a].entry == head[p].entry;
+        two[p] <= two_patch(
+            head[p].instr.opcode
+        ) && !is_cross(
+            head[p].instr.opcode, head[p].instr.role
+        );
+        linked[p] <= is_cross(head[p].instr.opcode, head[p].instr.role);
+        needs_ctx[p] <= takes_ctx(head[p].instr.opcode);
+        needs_entry[p] <= (takes_ctx(
+            head[p].instr.opcode
+        ) || head[p].instr.opcode == OpSplit) && head[p].instr.role != RolePartner;
+        kind_reserve[p] <= head_here && is_cross(
+            head[p].instr.opcode, head[p].instr.role
+        ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RolePartner && in_order &&
+            free[p];
+        kind_go[p] <= head_here && is_cross(
+            head[p].instr.opcode, head[p].instr.role
+        ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RoleOwner && in_order &&
+            ready_latched[k] && ends_soon[p];
+        kind_split_go[p] <= head_here && head[p].instr.opcode == OpSplit && head[p].instr.role == RoleOwner &&
+            pair[k].role == RoleOwner && pair[k].step == PairRunning && pair[k].patch == patch_t'(p) &&
+            !pair[k].broken && near_end[p];
+        kind_split[p] <= head_here && head[p].instr.opcode == OpSplit && head[p].instr.role == RoleOwner &&
+            pair[k].role == RoleOwner && pair[k].step == PairRunning && pair[k].patch == patch_t'(p) &&
+            pair[k].broken && merge_end[p];
+      end
+      ready_q <= ready;
+      for (int i = 0; i < NumPatches; i++) begin
+        for (int j = 0; j < NumPatches; j++) begin
+          older[i][j] <= head_rank[i] < head_rank[j];
+          claim_before[i][j] <= i != j && takes_ctx(
+              head[i].instr.opcode
+          ) && takes_ctx(
+              head[j].instr.opcode
+          ) && head[i].instr.ctx == head[j].instr.ctx && head_rank[i] < head_rank[j];
+        end
+      end
+    end
+  end
+
+  // Raise requests from the registered heads
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      logic   patch_ok;
+      logic   partner_ok;
+      patch_t b;
+      b = instr[p].patch_b;
+      patch_ok = valid_q[p] && !(held[p] && !release_patch[p]) && cfg_next[p].enable;
+      partner_ok = valid_q[b] && !(held[b] && !release_patch[b]) && cfg_next[b].enable;
+      request[p] = (ready_q[p] || kind_reserve[p] || kind_go[p] || kind_split_go[p] ||
+                    kind_split[p]) && patch_ok && (!two[p] || partner_ok);
+    end
+  end
+
+  // Claim contexts oldest first. A context that is still busy may free up in
+  // the phase-0 cycle, so a local request for it is kept as a late candidate.
+  always_comb begin
+    for (int i = 0; i < NumPatches; i++) begin
+      older_claim[i] = 1'b0;
+      for (int j = 0; j < NumPatches; j++) begin
+        older_claim[i] |= request[j] && claim_before[j][i];
+      end
+      sure_next[i] = request[i] && (!needs_ctx[i] || (!older_claim[i] && ctx_free[instr[i].ctx]));
+      late_next[i] = request[i] && needs_ctx[i] && !linked[i] && !older_claim[i] &&
+          !ctx_free[instr[i].ctx];
+      cand_sure[i] = sure_next[i] && needs_entry[i];
+      cand_late[i] = late_next[i] && needs_entry[i];
+    end
+  end
+
+  // Count the older entry candidates of every request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sure <= '0;
+      late <= '0;
+      for (int i = 0; i < NumPatches; i++) begin
+        older_local[i] <= '0;
+        older_late[i]  <= '0;
+        for (int l = 0; l < NumLinks; l++) begin
+          older_link[i][l] <= '0;
+        end
+      end
+    end else begin
+      sure <= sure_next;
+      late <= late_next;
+      for (int i = 0; i < NumPatches; i++) begin
+        logic [CountBits-1:0] local_count;
+        logic [CountBits-1:0] link_count[NumLinks];
+        logic [NumCtx-1:0] late_ctx;
+        local_count = '0;
+        late_ctx = '0;
+        for (int l = 0; l < NumLinks; l++) begin
+          link_count[l] = '0;
+        end
+        for (int j = 0; j < NumPatches; j++) begin
+          if (j != i && older[j][i]) begin
+            if (cand_sure[j] && !linked[j]) begin
+              local_count += 1'b1;
+            end
+            for (int l = 0; l < NumLinks; l++) begin
+              if (cand_sure[j] && linked[j] && instr[j].link_west == l[0]) begin
+                link_count[l] += 1'b1;
+              end
+            end
+            if (cand_late[j]) begin
+              late_ctx[instr[j].ctx] = 1'b1;
+            end
+          end
+        end
+        older_local[i] <= local_count;
+        older_late[i]  <= late_ctx;
+        for (int l = 0; l < NumLinks; l++) begin
+          older_link[i][l] <= link_count[l];
+        end
+      end
+    end
+  end
+
+  // Retire marked merges in order and splits whose pairing is gone
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      pair_t k;
+      logic  head_here;
+      logic  in_order;
+      logic  paired;
+      k = pair_of(head[p].instr.link_west, head[p].instr.tag);
+      head_here = head[p].valid && head[p].instr.patch_a == patch_t'(p) &&
+          is_cross(head[p].instr.opcode, head[p].instr.role);
+      in_order = started_all[head[p].instr.ctx] == head[p].instr.aux[OrderCtxLsb+:OrderW] && started_tag[k] == head[p].instr.aux[OrderTagLsb+:OrderW];
+      paired = pair[k].step != PairIdle && pair[k].step != PairSplit && pair[k].patch == patch_t'(p) &&
+          pair[k].role == head[p].instr.role;
+      retire_req[p] = head_here &&
+          ((head[p].instr.opcode == OpSplit) ? !paired : (in_order && marked[k]));
+      retire_commit[p] = head[p].instr.role == RoleOwner;
+      retire_id[p] = head[p].instr.op_id;
+    end
+  end
+
+endmodule
