@@ -2,6 +2,7 @@
 
 module lsc_sched_checker
   import lsc_pkg::*;
+  import lsc_sched_pkg::*;
 (
     input logic                       clk,
     input logic                       rst_n,
@@ -17,19 +18,35 @@ module lsc_sched_checker
     input round_t                     expect_round,
     input word_vec_t                  expect_words,
     input logic      [      EntryW:0] free_count,
-    input logic                       alloc_valid    [    NumCtx],
-    input entry_t                     alloc_entry    [    NumCtx],
+    input logic                       alloc_valid       [    NumCtx],
+    input entry_t                     alloc_entry       [    NumCtx],
     input logic      [    NumCtx-1:0] ctx_busy,
     input logic      [    NumCtx-1:0] ctx_done,
-    input logic      [    NumCtx-1:0] ctx_grant,
     input logic      [NumPatches-1:0] grant,
     input logic      [NumPatches-1:0] needs_ctx,
-    input logic      [NumPatches-1:0] entry_candidate,
-    input ctx_plan_t                  plan_ctx       [    NumCtx],
-    input ctx_t                       request_ctx    [NumPatches],
+    input logic      [NumPatches-1:0] needs_entry,
+    input ctx_plan_t                  plan_ctx          [    NumCtx],
+    input ctx_link_t                  plan_xlink        [    NumCtx],
+    input queued_t                    request_instr     [NumPatches],
+    input logic      [    NumCtx-1:0] reserved,
+    input pairing_t                   pair              [  NumPairs],
+    input logic      [  NumPairs-1:0] grant_reserve,
+    input logic      [  NumPairs-1:0] grant_go,
+    input logic      [  NumPairs-1:0] grant_split_go,
+    input logic      [  NumPairs-1:0] grant_split,
+    input logic      [  NumPairs-1:0] start_merge,
+    input logic      [  NumPairs-1:0] start_split,
+    input logic      [  NumLinks-1:0] hello,
+    input logic                       tx_valid          [  NumLinks][NumLinkTags],
+    input logic      [NumPatches-1:0] retire_pop,
+    input logic                       retire_valid,
+    input logic                       retire_ready,
+    input op_id_t                     retire_op_id,
+    input logic                       retire_entry_valid,
+    input entry_t                     retire_entry,
     input logic      [      QueueW:0] queue_level,
     input logic      [QueueDepth-1:0] live,
-    input logic      [      QueueW:0] fifo_count     [NumPatches],
+    input logic      [      QueueW:0] fifo_count        [NumPatches],
     input logic      [NumPatches-1:0] pop,
     input logic      [NumPatches-1:0] head_valid,
     input logic                       frame_start,
@@ -150,12 +167,12 @@ module lsc_sched_checker
         |-> kept_words[k] == sent_words);
   end
 
-  // Grants at most one per context and never of a busy context
+  // Grants at most one per context and never of a busy or reserved context
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     logic [NumPatches-1:0] claims;
     always_comb begin
       for (int i = 0; i < NumPatches; i++) begin
-        claims[i] = grant[i] && needs_ctx[i] && request_ctx[i] == ctx_t'(c);
+        claims[i] = grant[i] && needs_ctx[i] && request_instr[i].ctx == ctx_t'(c);
       end
     end
 
@@ -164,10 +181,10 @@ module lsc_sched_checker
 
     a_busy_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_grant[c] |-> !ctx_busy[c] || ctx_done[c]);
+        |claims |-> (!ctx_busy[c] || ctx_done[c]) && !reserved[c]);
 
     a_grant_boundary :
-    assert property (@(posedge clk) disable iff (!rst_n) ctx_grant[c] |-> boundary);
+    assert property (@(posedge clk) disable iff (!rst_n) |claims |-> boundary);
   end
 
   // Commit entries within the free count of the phase-0 cycle, each once
@@ -196,9 +213,9 @@ module lsc_sched_checker
     end
   end
 
-  // No more entry requests than allocation ports
+  // No more entry grants than allocation ports
   a_entry_ports :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(entry_candidate) <= NumCtx);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(grant & needs_entry) <= NumCtx);
 
   // Plan fields only on an active context
   for (genvar c = 0; c < NumCtx; c++) begin : g_plan
@@ -209,7 +226,8 @@ module lsc_sched_checker
 
     a_plan_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
-        plan_valid && plan_ctx[c].parity_round |-> plan_ctx[c].entry_valid);
+        plan_valid && plan_ctx[c].parity_round |->
+        plan_ctx[c].entry_valid == (plan_xlink[c].role != RolePartner));
   end
 
   // Queue occupancy
@@ -238,39 +256,106 @@ module lsc_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (frame_start || asked_valid) |-> !buffer_full || (mask_tvalid && mask_tready));
 
+  // Control beats only in phase 0, one source per tag
+  for (genvar k = 0; k < NumPairs; k++) begin : g_pair
+    localparam int unsigned Link = k / NumLinkTags;
+    localparam int unsigned Tag = k % NumLinkTags;
+
+    a_tx_phase :
+    assert property (@(posedge clk) disable iff (!rst_n) tx_valid[Link][Tag] |-> boundary);
+
+    a_tx_one :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {
+          grant_reserve[k],
+          grant_go[k],
+          grant_split_go[k],
+          grant_split[k],
+          boundary && pair[k].step == PairHeld
+        }
+    ));
+
+    a_tx_not_hello :
+    assert property (@(posedge clk) disable iff (!rst_n) hello[Link] |-> !tx_valid[Link][Tag]);
+
+    // Promised starts happen at the next boundary
+    a_go_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        boundary && pair[k].step == PairGoSent && !hello[Link] |-> start_merge[k]);
+
+    a_split_go_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        boundary && pair[k].step == PairSplitGo |-> start_split[k]);
+
+    a_start_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n) start_merge[k] |-> reserved[pair[k].ctx]);
+  end
+
+  // Retired IDs wait for the commit unit, one head leaves at a time
+  a_retire_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && !retire_ready |=> retire_valid && $stable(
+      retire_op_id
+  ) && $stable(
+      retire_entry_valid
+  ) && $stable(
+      retire_entry
+  ));
+
+  a_retire_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_pop != '0 |-> $onehot(
+      retire_pop
+  ) && !boundary);
+
 endmodule
 
 bind lsc_sched lsc_sched_checker u_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .running        (running),
-    .boundary       (boundary),
-    .phase          (phase),
-    .mask_tvalid    (mask_tvalid),
-    .mask_tready    (mask_tready),
-    .mask_tdata     (mask_tdata),
-    .mask_tlast     (mask_tlast),
-    .plan_valid     (plan.valid),
-    .expect_valid   (expect_words.valid),
-    .expect_round   (expect_words.round),
-    .expect_words   (expect_words.words),
-    .free_count     (alloc.free_count),
-    .alloc_valid    (alloc.valid),
-    .alloc_entry    (alloc.entry),
-    .ctx_busy       (mask_map.ctx_busy),
-    .ctx_done       (parity_res.ctx_done),
-    .ctx_grant      (u_grant.ctx_grant),
-    .grant          (u_grant.grant),
-    .needs_ctx      (u_grant.needs_ctx),
-    .entry_candidate(u_grant.entry_candidate),
-    .plan_ctx       (plan.ctx),
-    .request_ctx    (u_grant.ctx),
-    .queue_level    (ctrl.queue_level),
-    .live           (u_queue.occupied),
-    .fifo_count     (u_queue.fifo_count),
-    .pop            (pop),
-    .head_valid     (u_queue.head_valid),
-    .frame_start    (u_mask.frame_start),
-    .asked_valid    (u_mask.asked_valid),
-    .buffer_full    (u_mask.buf_valid[2])
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .running           (running),
+    .boundary          (boundary),
+    .phase             (phase),
+    .mask_tvalid       (mask_tvalid),
+    .mask_tready       (mask_tready),
+    .mask_tdata        (mask_tdata),
+    .mask_tlast        (mask_tlast),
+    .plan_valid        (plan.valid),
+    .expect_valid      (expect_words.valid),
+    .expect_round      (expect_words.round),
+    .expect_words      (expect_words.words),
+    .free_count        (alloc.free_count),
+    .alloc_valid       (alloc.valid),
+    .alloc_entry       (alloc.entry),
+    .ctx_busy          (mask_map.ctx_busy),
+    .ctx_done          (parity_res.ctx_done),
+    .grant             (u_grant.grant),
+    .needs_ctx         (u_grant.u_request.needs_ctx),
+    .needs_entry       (u_grant.needs_entry),
+    .plan_ctx          (plan.ctx),
+    .plan_xlink        (plan.xlink),
+    .request_instr     (u_grant.instr),
+    .reserved          (reserved),
+    .pair              (pair),
+    .grant_reserve     (grant_reserve),
+    .grant_go          (grant_go),
+    .grant_split_go    (grant_split_go),
+    .grant_split       (grant_split),
+    .start_merge       (start_merge),
+    .start_split       (start_split),
+    .hello             (hello),
+    .tx_valid          (link_ctl.tx_valid),
+    .retire_pop        (retire_pop),
+    .retire_valid      (alloc.retire_valid),
+    .retire_ready      (alloc.retire_ready),
+    .retire_op_id      (alloc.retire_op_id),
+    .retire_entry_valid(alloc.retire_entry_valid),
+    .retire_entry      (alloc.retire_entry),
+    .queue_level       (ctrl.queue_level),
+    .live              (u_queue.occupied),
+    .fifo_count        (u_queue.fifo_count),
+    .pop               (pop),
+    .head_valid        (u_queue.head_valid),
+    .frame_start       (u_mask.frame_start),
+    .asked_valid       (u_mask.asked_valid),
+    .buffer_full       (u_mask.buf_valid[2])
 );
