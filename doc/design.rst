@@ -174,6 +174,50 @@ any active round that has one, and the end of the active rounds (``end_*``)
 once the last active round has closed. ``ctx_done`` pulses when a context is
 no longer open.
 
+Phase-0 grant
+-------------
+
+The grant step is spread over the last cycles of a round so that the phase-0
+cycle holds only a short final stage. The request unit registers every head
+with its decoded fields, its readiness and its push order relative to the other
+heads. In the next cycle it raises the requests, claims contexts oldest first
+and counts, for each request, the older requests that will take a commit entry,
+and registers the result. The ranking that the phase-0 cycle uses is therefore
+taken from the heads of phase 62 and the held patches, releases and patch table
+of phase 63.
+
+.. list-table:: What still counts at a boundary
+   :header-rows: 1
+
+   * - Change
+     - Counts at phase 0 of that round when it happens
+   * - A head loaded into its register (by a push or a refill)
+     - in its register in phase 62
+   * - A patch released by its conditional (``cond.release_patch`` high)
+     - by phase 63
+   * - A patch table update that takes effect at the boundary
+     - always
+   * - A context released (``ctx_done``) or a reservation cancelled, for a
+       local merge or measure
+     - by phase 0
+   * - A context released or a reservation cancelled, for a cross-instance
+       merge
+     - by phase 63
+   * - Free commit entries (``alloc.free_count``)
+     - by phase 0, as the registered count
+   * - A received READY, GO or SPLIT-GO
+     - by phase 61 for a request of the grant step, by phase 63 for a promised
+       start
+   * - A HELLO
+     - in phases 62, 63 and 0 it withdraws the link's cross-instance requests
+       of that boundary
+
+A change that comes later takes part in the next boundary. In the final stage
+a request is granted when its context was free at ranking or is free now, and
+its count of older entry takers, plus the older local takers of contexts freed
+since the ranking, less the cross-instance takers withdrawn by a HELLO, is
+below the free entry count.
+
 Commit and feed-forward
 -----------------------
 

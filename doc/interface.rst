@@ -355,7 +355,7 @@ Bits 63 to 60 hold the opcode. Fields not listed for an opcode are ignored.
      - -
      - -
    * - 38:37
-     - role: 0 local, 1 owner, 2 partner
+     - role: 0 local, 1 owner, 2 partner (3 is refused)
      - -
      - -
      - -
@@ -379,6 +379,13 @@ Bits 63 to 60 hold the opcode. Fields not listed for an opcode are ignored.
      - -
      - -
      - round count, 1 to 65,535
+
+A merge or split with role owner or partner is one half of a cross-instance
+merge (see the neighbor link specification). It names one local patch in patch
+A, its context, the link in bit 36 and the link tag in bits 35:34, and patch B
+is ignored. The owner holds the operation ID and the byproduct, and its
+byproduct target must be patch A. The partner's operation ID, byproduct target
+and byproduct Pauli are ignored. A local merge or split ignores bits 36:34.
 
 A conditional (opcode 6) is encoded as follows.
 
@@ -447,32 +454,38 @@ A push is refused for the first reason in this table that applies.
    * - Reason (``QUEUE.REFUSE``)
      - Case
    * - 5, bad field
-     - Opcode 7 to 15. A merge or split that names the same patch twice. A
-       byproduct target that is not one of the patches of a merge, split or
-       measure. An idle count of 0. A non-Pauli gate code of 0. A condition
-       code of 7.
-   * - 7, not built
-     - A merge or split with a role other than local.
+     - Opcode 7 to 15. A merge or split with role 3. A local merge or split
+       that names the same patch twice. A byproduct target that is not one of
+       the patches of a local merge or split, or that is not patch A of an
+       owner's merge or split or of a measure. An idle count of 0. A non-Pauli
+       gate code of 0. A condition code of 7.
    * - 6, sequence
-     - A merge naming a patch that has a pushed merge without its split. A
-       split that does not name the patches (in either order) and context of
-       the last pushed merge on patch A, or whose patch A has no such merge. Any other
-       instruction on a patch that has a pushed merge without its split.
+     - A merge naming a patch that has a pushed merge without its split (for a
+       cross-instance merge, patch A alone). A local split that does not name
+       the patches (in either order) and context of the last pushed merge on
+       patch A, or whose patch A has no such merge or a cross-instance one. A
+       cross-instance split whose role, link, link tag or context differs from
+       those of the last pushed merge on patch A, or whose patch A has no such
+       merge. Any other instruction on a patch that has a pushed merge without
+       its split.
    * - 1, queue full
      - 64 instructions are queued and not yet started.
    * - 2, conditionals full
      - A conditional while 16 conditionals are pending.
    * - 3, ID busy
-     - A merge, split or measure whose operation ID is in flight.
+     - A local merge or split, an owner's merge or split, or a measure, whose
+       operation ID is in flight.
    * - 4, ID unknown
      - A conditional awaiting an ID that is neither in flight nor committed.
 
-An accepted merge, split or measure sets its operation ID in flight and clears
-its committed bit. The outcome and unreliable bits keep their last values until
-the commit. A commit clears in flight. The ID can then be used again. A push and a commit of the same ID in
-the same cycle see the ID still in flight, so the push is refused. A
-conditional pushed in the cycle in which one of its IDs commits sees the
-commit.
+Reason 7 is not used. A cross-instance instruction enters the queue of patch A
+only. An accepted local merge or split, owner's merge or split, or measure sets
+its operation ID in flight and clears its committed bit. A partner's merge or
+split sets nothing. The outcome and unreliable bits keep their last values until
+the commit. A commit clears in flight. The ID can then be used again. A push and
+a commit of the same ID in the same cycle see the ID still in flight, so the
+push is refused. A conditional pushed in the cycle in which one of its IDs
+commits sees the commit.
 
 Decisions
 ---------
@@ -503,6 +516,60 @@ A context is active in the rounds whose mask includes its map entries: a merge
 from its first merge round through its split round, and a measure in its one
 round. The parity round of a merge is its first round, of a split the split
 round, and of a measure its one round.
+
+Cross-instance merges
+~~~~~~~~~~~~~~~~~~~~~
+
+A cross-instance merge pairs an owner's merge on one instance with a partner's
+merge on its neighbor, and the neighbor link specification gives the protocol
+between them. On each instance the merge and its split act on patch A alone,
+and the merge lasts the merge length that GO carries (the larger of the two
+patch distances). Control beats leave in the phase-0 cycle of the decision that
+sends them.
+
+A partner's merge that heads its patch queue, whose patch is enabled, not held
+and free for round ``r+1``, whose context is free and not reserved, and whose
+link tag holds no pairing on this instance, reserves its context at phase 0 of
+round ``r`` and leaves the queue. It sends READY with the distance of its patch,
+and again at every phase 0 until GO is decoded. Its patch stays idle meanwhile.
+At the first phase 0 after GO the merge is decided for the next round. After
+SPLIT-GO the split is decided at the next phase 0, and the partner's split
+instruction leaves the queue then if it heads it. A partner uses no commit
+entry and sets no operation ID in flight.
+
+An owner's merge raises a request at phase 0 of round ``r-1`` when it heads its
+patch queue, its patch is enabled, not held, and busy in round ``r`` at most
+with the last round of a rotation or idle count, a READY of the link tag's
+current epoch is latched, and the tag holds no pairing. It is granted in push
+order with the local requests, and needs its context and a commit entry in the
+same way. When granted it reserves both, leaves the queue and sends GO, and the
+merge runs from round ``r+1`` whatever the decision at phase 0 of round ``r``
+finds. The owner's split raises a request from phase 0 of round ``r+d-1`` (the
+merge's last round but one) on, and needs a commit entry. When granted it sends
+SPLIT-GO, and the split runs in the round after next. The owner's merge and
+split receive their commit entries in phase 1 of the round whose decision
+granted them, like local operations.
+
+Two order rules keep two linked instances from waiting on each other. A merge
+or measure takes its context (by a grant or, for a partner, by its reservation)
+only when no older merge or measure that names the same context is still
+queued, if either of the two is cross-instance. A cross-instance merge takes
+its link tag only when no older cross-instance merge on the same link and tag is
+still queued. A split is not counted, because its merge holds the context until
+the split ends. While no cross-instance merge is queued, these rules change
+nothing.
+
+A HELLO decoded on a link cancels or breaks the pairings of that link as the
+link specification states. An owner's merge that a HELLO breaks before its last
+merge round is cut short, so that the round decided at the next phase 0 is its
+last merge round, and its split then raises a request like a local split. This
+keeps the end of the merge's active rounds in the plan, so that its ID commits. Every cross-instance merge on that link that is
+queued at the HELLO, and every cross-instance split whose pairing is gone,
+leaves the queue once it heads it (a merge also only in its context and tag
+order), outside phase 0 and one per cycle. An owner's merge or split that
+leaves this way, and an owner's merge whose GO was cancelled, is committed
+unreliable with outcome 0 by the commit unit, and a cancelled GO also frees its
+commit entry. A partner's instruction is dropped.
 
 Mask stream
 ===========
