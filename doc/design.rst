@@ -60,8 +60,8 @@ Units
        parity lanes, per-context word vectors and mask beat reads.
    * - ``lsc_parity``
      - Four parity contexts with the four-stage masked XOR pipeline,
-       completion at the deadline, and erasure reports for every active
-       round.
+       completion at the deadline, erasure reports for every active round,
+       and the owner and partner roles of cross-instance merges.
    * - ``lsc_commit``
      - Sixteen commit entries, the correction record match, exactly-once
        commit, and the 256-entry outcome table.
@@ -173,6 +173,107 @@ parity (``par_*``) in the operation's parity round, an erasure (``era_*``) in
 any active round that has one, and the end of the active rounds (``end_*``)
 once the last active round has closed. ``ctx_done`` pulses when a context is
 no longer open.
+
+Cross-instance contexts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A context whose plan carries a role in ``plan.xlink`` runs the same pipeline,
+and ``lsc_parity_xlink`` handles its pairing. The pairing (role, link, tag and
+epoch) is taken from the first plan that names it and is kept until the
+context is released. The merged rounds between the last merge round and the
+split are not active, so they are neither reported nor settled.
+
+A partner context sends one report per active round on its link and tag. The
+report is registered at the edge at which the round closes and is valid on
+``link_rep.tx_report`` for one cycle. The link endpoint loads it into its
+transmit register at the next edge. A partner context gives nothing to the
+commit unit, and its ``ctx_done`` pulses together with its split report.
+
+.. list-table:: Partner report
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``valid``
+     - 1
+   * - ``epoch``
+     - Epoch of the pairing.
+   * - ``split``
+     - The round is the split round.
+   * - ``partial``
+     - The round is a parity round (the first merge round or the split round).
+   * - ``parity``
+     - Raw parity of the partner's half in a parity round, else 0.
+   * - ``erased``
+     - A word of the context was an erasure in the round.
+
+An owner context counts its active rounds as their read-out windows open, and
+counts the reports that it accepts. The ``k``-th report belongs to the
+``k``-th active round. A round is settled by the first of these events, and
+only after its own half has closed:
+
+.. list-table:: Owner settlement
+   :header-rows: 1
+
+   * - Event
+     - Settled as
+   * - Its report is decoded
+     - The report's parity and erased flag.
+   * - No report by phase ``D+3+T`` of its read-out round
+     - Erased, with ``parity_link_error``.
+   * - The pairing was broken by a HELLO on its link
+     - Erased, with no link error from this unit.
+
+``T`` is the ``LINK_TIMEOUT`` value in force at phase ``D+3``. A report decoded
+in the timeout cycle counts as in time. Rounds of one context settle in order,
+so a round never settles before an older one. This matters only if
+``DEADLINE`` or ``LINK_TIMEOUT`` is lowered while a pairing waits on a late
+partner, in which case the younger round settles at the older round's timeout.
+The timeout can fall up to four rounds after the read-out round (``T`` up to
+255), so the unit keeps up to eight unsettled rounds per context and one timer
+per read-out round, apart from the read-out window.
+
+At settlement the owner gives the commit unit:
+
+* ``par_*`` in a parity round, with the owner's own raw parity XOR the
+  partner's parity and the erased flag of either half,
+* ``era_*`` when either half was erased or the report is missing,
+* ``end_*`` when the operation's last active round is settled,
+* ``ctx_done`` when the split round is settled.
+
+When the partner's half closes last, a report that leaves the partner's
+completion check at edge 4 is in the link's transmit register at edge 5 and
+in the owner's receive register at edge 6, and it is applied at edge 7. A seam
+parity across the boundary therefore closes 7 cycles after the last seam bit.
+When the owner's half closes last, it closes at edge 4, as a local parity
+does. The parity checker measures the latency of local contexts only.
+
+Every received report is checked before it is used:
+
+.. list-table:: Report checks
+   :header-rows: 1
+
+   * - Report
+     - Action
+   * - Epoch of a running owner pairing on its link and tag, round begun,
+       ``split`` and ``partial`` as planned
+     - Used and counted.
+   * - Same, for a round that is already settled
+     - Counted and dropped.
+   * - Epoch of a broken pairing, or the last settled epoch on that tag with
+       no running pairing
+     - Dropped.
+   * - Any other epoch, a round that has not begun, or a ``split`` or
+       ``partial`` bit that does not match
+     - Dropped and not counted, with ``parity_link_error``.
+
+A HELLO clears the last epochs of its link. After a HELLO a started partner
+pairing sends no more reports. A partner waiting to report its split round
+drops that report and pulses ``ctx_done`` in the next cycle. An owner pairing
+is broken and settles every round without a report as erased as soon as its
+own half closes.
+
+``parity_link_error`` is one registered pulse for all the errors of a cycle.
 
 Commit and feed-forward
 -----------------------

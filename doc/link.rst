@@ -242,6 +242,15 @@ its round was settled is counted and dropped, so the next report still lands
 on the right round. Reports whose epoch is not that of the running pairing,
 or that arrive after the pairing ended with the last epoch, are dropped.
 
+A report dropped for its epoch, for a round that has not begun, or for a
+``split`` or ``partial`` bit that does not match the round is not counted. The
+owner settles the rounds of a pairing in order. If ``DEADLINE`` or
+``LINK_TIMEOUT`` is lowered while rounds wait, a round whose timeout would
+come before that of an older round settles at the older round's timeout. Once
+a HELLO has broken a pairing, the owner settles each round without a report
+as erased as soon as its own half of that round has closed, without waiting
+for the timeout.
+
 An erased report, a missing report and a broken pairing each set the
 unreliable flag of the operation whose round it is. The owner's merge outcome
 is its own raw parity of the first merge round XOR the partial of the first

@@ -28,6 +28,7 @@ rtl/lsc_ingest_bank.sv
 rtl/lsc_ingest_events.sv
 rtl/lsc_ingest.sv
 rtl/lsc_bmap.sv
+rtl/lsc_parity_xlink.sv
 rtl/lsc_parity.sv
 rtl/lsc_commit_otab.sv
 rtl/lsc_commit.sv

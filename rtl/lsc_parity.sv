@@ -18,11 +18,12 @@ module lsc_parity
 
   // Plan fields kept per context
   typedef struct packed {
-    logic   active;
-    logic   entry_valid;
-    entry_t entry;
-    logic   parity_round;
-    logic   last_round;
+    logic      active;
+    logic      entry_valid;
+    entry_t    entry;
+    logic      parity_round;
+    logic      last_round;
+    ctx_link_t xlink;
   } ctx_track_t;
 
   // Plan store, even and odd rounds
@@ -67,7 +68,8 @@ module lsc_parity
             entry_valid: plan.ctx[c].entry_valid,
             entry: plan.ctx[c].entry,
             parity_round: plan.ctx[c].parity_round,
-            last_round: plan.ctx[c].last_round
+            last_round: plan.ctx[c].last_round,
+            xlink: plan.xlink[c]
         };
       end
     end
@@ -85,6 +87,14 @@ module lsc_parity
   assign next_slot = open_next[0];
   assign open_hit  = slot_valid[open_slot] && (slot_round[open_slot] == cadence.open_round);
   assign next_hit  = slot_valid[next_slot] && (slot_round[next_slot] == open_next);
+
+  ctx_track_t open_ctx[NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      open_ctx[c] = open_hit ? slot_ctx[open_slot][c] : '0;
+    end
+  end
 
   // The ingest unit only forwards beats and erasures of the open round
   logic unused_round;
@@ -107,7 +117,7 @@ module lsc_parity
       win_valid <= cadence.open_valid;
       win_round <= cadence.open_round;
       for (int c = 0; c < NumCtx; c++) begin
-        win_ctx[c]     <= open_hit ? slot_ctx[open_slot][c] : '0;
+        win_ctx[c]     <= open_ctx[c];
         next_active[c] <= next_hit && slot_ctx[next_slot][c].active;
       end
     end else if (drain) begin
@@ -208,59 +218,132 @@ module lsc_parity
     end
   end
 
-  // Report by commit entry
+  // Cross-instance pairings
+  logic      open_start;
+  logic      open_active      [NumCtx];
+  logic      open_entry_valid [NumCtx];
+  entry_t    open_entry       [NumCtx];
+  logic      open_parity_round[NumCtx];
+  logic      open_last_round  [NumCtx];
+  ctx_link_t open_xlink       [NumCtx];
+  logic      plan_active      [NumCtx];
+  logic      win_active       [NumCtx];
+  logic      win_parity_round [NumCtx];
+  ctx_link_t win_xlink        [NumCtx];
+  logic      close_erased     [NumCtx];
+  logic      local_ctx        [NumCtx];
+  logic      settle           [NumCtx];
+  logic      settle_par       [NumCtx];
+  logic      settle_value     [NumCtx];
+  logic      settle_erased    [NumCtx];
+  logic      settle_era       [NumCtx];
+  logic      settle_end       [NumCtx];
+  entry_t    settle_entry     [NumCtx];
+  round_t    settle_round     [NumCtx];
+  logic      xlink_done       [NumCtx];
+  logic      xlink_error;
+
+  assign open_start = cadence.boundary && cadence.open_valid;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      plan_active[c]       = plan.ctx[c].active;
+      open_active[c]       = open_ctx[c].active;
+      open_entry_valid[c]  = open_ctx[c].entry_valid;
+      open_entry[c]        = open_ctx[c].entry;
+      open_parity_round[c] = open_ctx[c].parity_round;
+      open_last_round[c]   = open_ctx[c].last_round;
+      open_xlink[c]        = open_ctx[c].xlink;
+      win_active[c]        = win_ctx[c].active;
+      win_parity_round[c]  = win_ctx[c].parity_round;
+      win_xlink[c]         = win_ctx[c].xlink;
+      close_erased[c]      = drain && erased[c];
+      local_ctx[c]         = win_ctx[c].xlink.role == RoleLocal;
+    end
+  end
+
+  lsc_parity_xlink u_xlink (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .link_timeout     (cadence.link_timeout),
+      .plan_valid       (plan.valid),
+      .plan_active      (plan_active),
+      .plan_xlink       (plan.xlink),
+      .open_start       (open_start),
+      .open_round       (cadence.open_round),
+      .open_active      (open_active),
+      .open_entry_valid (open_entry_valid),
+      .open_entry       (open_entry),
+      .open_parity_round(open_parity_round),
+      .open_last_round  (open_last_round),
+      .open_xlink       (open_xlink),
+      .win_valid        (win_valid),
+      .win_round        (win_round),
+      .win_active       (win_active),
+      .win_parity_round (win_parity_round),
+      .win_xlink        (win_xlink),
+      .closed           (closed),
+      .close            (close),
+      .close_parity     (acc),
+      .close_erased     (close_erased),
+      .drain            (drain),
+      .rx_report        (link_rep.rx_report),
+      .hello            (link_rep.hello),
+      .tx_report        (link_rep.tx_report),
+      .settle           (settle),
+      .settle_par       (settle_par),
+      .settle_value     (settle_value),
+      .settle_erased    (settle_erased),
+      .settle_era       (settle_era),
+      .settle_end       (settle_end),
+      .settle_entry     (settle_entry),
+      .settle_round     (settle_round),
+      .done             (xlink_done),
+      .link_error       (xlink_error)
+  );
+
+  // Report by commit entry. A local context reports from its read-out
+  // window, an owner context when its round settles.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_res.ctx_done <= '0;
+      events.parity_link_error <= 1'b0;
       for (int c = 0; c < NumCtx; c++) begin
         parity_res.par_valid[c] <= 1'b0;
         parity_res.era_valid[c] <= 1'b0;
         parity_res.end_valid[c] <= 1'b0;
       end
     end else begin
+      events.parity_link_error <= xlink_error;
       for (int c = 0; c < NumCtx; c++) begin
-        parity_res.par_valid[c] <= close[c] && win_ctx[c].entry_valid && win_ctx[c].parity_round;
-        parity_res.era_valid[c] <= drain && win_ctx[c].active && win_ctx[c].entry_valid
-            && erased[c];
-        parity_res.end_valid[c] <= drain && win_ctx[c].active && win_ctx[c].entry_valid
-            && win_ctx[c].last_round;
-        parity_res.ctx_done[c] <= drain && win_ctx[c].active && !next_active[c];
+        parity_res.par_valid[c] <= settle_par[c] || (local_ctx[c] && close[c]
+            && win_ctx[c].entry_valid && win_ctx[c].parity_round);
+        parity_res.era_valid[c] <= settle_era[c] || (local_ctx[c] && drain
+            && win_ctx[c].active && win_ctx[c].entry_valid && erased[c]);
+        parity_res.end_valid[c] <= settle_end[c] || (local_ctx[c] && drain
+            && win_ctx[c].active && win_ctx[c].entry_valid && win_ctx[c].last_round);
+        parity_res.ctx_done[c] <= xlink_done[c] || (local_ctx[c] && drain
+            && win_ctx[c].active && !next_active[c]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
-      parity_res.par_entry[c]  <= win_ctx[c].entry;
-      parity_res.par_value[c]  <= acc[c];
-      parity_res.par_erased[c] <= drain && erased[c];
-      parity_res.par_round[c]  <= win_round;
-      parity_res.era_entry[c]  <= win_ctx[c].entry;
-      parity_res.end_entry[c]  <= win_ctx[c].entry;
-    end
-  end
-
-  // Cross-instance contexts are not planned yet
-  assign events.parity_link_error = 1'b0;
-
-  always_comb begin
-    for (int l = 0; l < NumLinks; l++) begin
-      for (int t = 0; t < NumLinkTags; t++) begin
-        link_rep.tx_report[l][t] = '0;
-      end
-    end
-  end
-
-  logic unused_link;
-  always_comb begin
-    unused_link = ^cadence.link_timeout;
-    for (int c = 0; c < NumCtx; c++) begin
-      unused_link ^= ^plan.xlink[c];
-    end
-    for (int l = 0; l < NumLinks; l++) begin
-      unused_link ^= link_rep.hello[l];
-      for (int t = 0; t < NumLinkTags; t++) begin
-        unused_link ^= ^link_rep.rx_report[l][t];
+      if (settle[c]) begin
+        parity_res.par_entry[c]  <= settle_entry[c];
+        parity_res.par_value[c]  <= settle_value[c];
+        parity_res.par_erased[c] <= settle_erased[c];
+        parity_res.par_round[c]  <= settle_round[c];
+        parity_res.era_entry[c]  <= settle_entry[c];
+        parity_res.end_entry[c]  <= settle_entry[c];
+      end else begin
+        parity_res.par_entry[c]  <= win_ctx[c].entry;
+        parity_res.par_value[c]  <= acc[c];
+        parity_res.par_erased[c] <= close_erased[c];
+        parity_res.par_round[c]  <= win_round;
+        parity_res.era_entry[c]  <= win_ctx[c].entry;
+        parity_res.end_entry[c]  <= win_ctx[c].entry;
       end
     end
   end
