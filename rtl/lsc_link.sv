@@ -65,7 +65,7 @@ module lsc_link
   // Reset and quiet time
   logic         [   LifeW-1:0] life_q;
   logic                        hello_load;
-  logic                        quiet;
+  logic                        quiet_q;
 
   // Transmit side
   logic                        tx_valid_q  [NumLinks];
@@ -84,8 +84,11 @@ module lsc_link
   // Receive side
   logic                        rx_valid_in [NumLinks];
   beat_t                       rx_data_in  [NumLinks];
-  logic                        rx_valid_q  [NumLinks];
   beat_t                       rx_data_q   [NumLinks];
+  logic                        rx_error_q  [NumLinks];
+  logic                        rx_hello_q  [NumLinks];
+  logic                        rx_ctl_q    [NumLinks];
+  logic                        rx_report_q [NumLinks];
   logic                        rx_control  [NumLinks];
   logic         [   KindW-1:0] rx_kind     [NumLinks];
   link_tag_t                   rx_tag      [NumLinks];
@@ -95,7 +98,6 @@ module lsc_link
   report_beat_t                rx_report   [NumLinks];
   logic                        rx_malformed[NumLinks];
   logic                        rx_hello    [NumLinks];
-  logic                        rx_accept   [NumLinks];
 
   // Count the idle cycle and the quiet time after reset
   always_ff @(posedge clk) begin
@@ -106,8 +108,17 @@ module lsc_link
     end
   end
 
+  // Keep the quiet time in a flag of its own, because it gates the decoded
+  // beats on the path into the phase-0 decision
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b1;
+    end else begin
+      quiet_q <= life_q > LifeW'(1);
+    end
+  end
+
   assign hello_load = life_q == LifeStart;
-  assign quiet = life_q != '0;
 
   assign rx_valid_in[LinkEast] = east_rx_valid;
   assign rx_data_in[LinkEast] = east_rx_data;
@@ -144,7 +155,7 @@ module lsc_link
 
     // Reports go first, and a HELLO received empties the queue before it can
     // send its head
-    assign ctl_pop[l] = ctl_any[l] && !report_any[l] && !hello_load && !rx_hello[l];
+    assign ctl_pop[l] = ctl_any[l] && !report_any[l] && !hello_load && !rx_hello_q[l];
 
     assign ctl_beat[l] = control_beat(
         ctl_head[l].beat.kind, ctl_head[l].tag, ctl_head[l].beat.epoch, ctl_head[l].beat.value
@@ -175,7 +186,7 @@ module lsc_link
           end
         end
       end
-      level_next[l] = rx_hello[l] ? '0 : slot;
+      level_next[l] = rx_hello_q[l] ? '0 : slot;
     end
 
     always_ff @(posedge clk) begin
@@ -210,25 +221,13 @@ module lsc_link
       end
     end
 
-    // Register every received beat
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        rx_valid_q[l] <= 1'b0;
-        rx_data_q[l]  <= '0;
-      end else begin
-        rx_valid_q[l] <= rx_valid_in[l];
-        rx_data_q[l]  <= rx_data_in[l];
-      end
-    end
-
-    // Split the beat into its fields
-    assign rx_control[l] = rx_data_q[l][LinkControlBit];
-    assign rx_kind[l] = rx_data_q[l][LinkKindLsb+:KindW];
-    assign rx_tag[l] = rx_data_q[l][LinkCtlTagLsb+:LinkTagW];
-    assign rx_epoch[l] = rx_data_q[l][LinkEpochBit];
-    assign rx_zero[l] = rx_data_q[l][CtlZeroLsb+:CtlZeroW];
-    assign rx_value[l] = rx_data_q[l][LinkValueLsb+:DistW];
-    assign rx_report[l] = rx_data_q[l];
+    // Split the received beat into its fields
+    assign rx_control[l] = rx_data_in[l][LinkControlBit];
+    assign rx_kind[l] = rx_data_in[l][LinkKindLsb+:KindW];
+    assign rx_tag[l] = rx_data_in[l][LinkCtlTagLsb+:LinkTagW];
+    assign rx_epoch[l] = rx_data_in[l][LinkEpochBit];
+    assign rx_zero[l] = rx_data_in[l][CtlZeroLsb+:CtlZeroW];
+    assign rx_value[l] = rx_data_in[l][LinkValueLsb+:DistW];
 
     // Check the beat format
     always_comb begin
@@ -244,39 +243,57 @@ module lsc_link
           default: rx_malformed[l] = 1'b1;
         endcase
       end else begin
-        rx_malformed[l] = rx_report[l].zero != '0;
+        rx_malformed[l] = rx_data_in[l][LinkControlBit-1-:ReportZeroW] != '0;
       end
     end
 
-    // Decode the beat, dropping all but HELLO in the quiet time
-    assign rx_hello[l] = rx_valid_q[l] && !rx_malformed[l] && rx_control[l]
-        && rx_kind[l] == LinkHello;
-    assign rx_accept[l] = rx_valid_q[l] && !rx_malformed[l] && !quiet;
+    assign rx_hello[l] = rx_control[l] && rx_kind[l] == LinkHello;
 
+    // Register the beat with its decode, which keeps the format check off the
+    // path from the receive register into the phase-0 decision
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rx_data_q[l]   <= '0;
+        rx_error_q[l]  <= 1'b0;
+        rx_hello_q[l]  <= 1'b0;
+        rx_ctl_q[l]    <= 1'b0;
+        rx_report_q[l] <= 1'b0;
+      end else begin
+        rx_data_q[l]   <= rx_data_in[l];
+        rx_error_q[l]  <= rx_valid_in[l] && rx_malformed[l];
+        rx_hello_q[l]  <= rx_valid_in[l] && !rx_malformed[l] && rx_hello[l];
+        rx_ctl_q[l]    <= rx_valid_in[l] && !rx_malformed[l] && rx_control[l] && !rx_hello[l];
+        rx_report_q[l] <= rx_valid_in[l] && !rx_malformed[l] && !rx_control[l];
+      end
+    end
+
+    assign rx_report[l] = rx_data_q[l];
+
+    // Decode the beat, dropping all but HELLO in the quiet time
     always_comb begin
-      ctl.rx_valid[l] = rx_accept[l] && rx_control[l] && rx_kind[l] != LinkHello;
+      ctl.rx_valid[l] = rx_ctl_q[l] && !quiet_q;
       ctl.rx_tag[l]   = '0;
       ctl.rx_beat[l]  = '0;
       if (ctl.rx_valid[l]) begin
-        ctl.rx_tag[l] = rx_tag[l];
-        ctl.rx_beat[l].kind = link_kind_e'(rx_kind[l]);
-        ctl.rx_beat[l].epoch = rx_epoch[l];
-        ctl.rx_beat[l].value = rx_value[l];
+        ctl.rx_tag[l] = rx_data_q[l][LinkCtlTagLsb+:LinkTagW];
+        ctl.rx_beat[l].kind = link_kind_e'(rx_data_q[l][LinkKindLsb+:KindW]);
+        ctl.rx_beat[l].epoch = rx_data_q[l][LinkEpochBit];
+        ctl.rx_beat[l].value = rx_data_q[l][LinkValueLsb+:DistW];
       end
     end
 
     always_comb begin
       for (int t = 0; t < NumLinkTags; t++) begin
         rep.rx_report[l][t] = '0;
-        if (rx_accept[l] && !rx_control[l] && rx_report[l].field[t].valid) begin
+        if (rx_report_q[l] && !quiet_q && rx_report[l].field[t].valid) begin
           rep.rx_report[l][t] = rx_report[l].field[t];
         end
       end
     end
 
-    assign ctl.hello[l] = rx_hello[l];
-    assign rep.hello[l] = rx_hello[l];
-    assign events.link_error[l] = rx_valid_q[l] && rx_malformed[l];
+    assign ctl.hello[l] = rx_hello_q[l];
+    assign rep.hello[l] = rx_hello_q[l];
+    assign events.link_error[l] = rx_error_q[l];
   end
 
   // Drive the ports, holding valid low from the first cycle of reset
