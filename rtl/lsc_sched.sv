@@ -57,7 +57,7 @@ module lsc_sched
   logic       [  NumPairs-1:0] start_merge;
   logic       [  NumPairs-1:0] start_split;
   logic       [  NumLinks-1:0] hello;
-  logic       [  NumLinks-1:0] hello_recent;
+  logic       [  NumLinks-1:0] hello_prev;
   logic       [  NumLinks-1:0] hello_marks;
   logic       [  NumPairs-1:0] grant_reserve;
   logic       [  NumPairs-1:0] grant_go;
@@ -199,7 +199,7 @@ module lsc_sched
       .reserved      (reserved),
       .start_merge   (start_merge),
       .start_split   (start_split),
-      .hello_recent  (hello_recent),
+      .hello_prev    (hello_prev),
       .retire_req    (retire_req),
       .retire_commit (retire_commit),
       .retire_id     (retire_id),
@@ -240,7 +240,8 @@ module lsc_sched
       .reserved       (reserved),
       .start_merge    (start_merge),
       .start_split    (start_split),
-      .hello_recent   (hello_recent),
+      .hello          (hello),
+      .hello_prev     (hello_prev),
       .grant_reserve  (grant_reserve),
       .grant_go       (grant_go),
       .grant_split_go (grant_split_go),

@@ -33,7 +33,8 @@ module lsc_sched_grant
     input  logic              [    NumCtx-1:0] reserved,
     input  logic              [  NumPairs-1:0] start_merge,
     input  logic              [  NumPairs-1:0] start_split,
-    input  logic              [  NumLinks-1:0] hello_recent,
+    input  logic              [  NumLinks-1:0] hello,
+    input  logic              [  NumLinks-1:0] hello_prev,
     output logic              [  NumPairs-1:0] grant_reserve,
     output logic              [  NumPairs-1:0] grant_go,
     output logic              [  NumPairs-1:0] grant_split_go,
@@ -95,8 +96,10 @@ module lsc_sched_grant
   logic         [NumPatches-1:0] kind_split;
   logic         [NumPatches-1:0] sure;
   logic         [NumPatches-1:0] late;
-  logic         [ CountBits-1:0] older_local   [NumPatches];
-  logic         [ CountBits-1:0] older_link    [NumPatches] [NumLinks];
+  logic         [ CountBits-1:0] older_sure    [NumPatches];
+  logic         [NumPatches-1:0] take_sel      [    NumCtx];
+  logic         [NumPatches-1:0] split_sel     [    NumCtx];
+  dist_t                         length        [NumPatches];
   logic         [    NumCtx-1:0] older_late    [NumPatches];
 
   // Phase-0 grant
@@ -194,8 +197,11 @@ module lsc_sched_grant
       .kind_split   (kind_split),
       .sure         (sure),
       .late         (late),
-      .older_local  (older_local),
-      .older_link   (older_link),
+      .hello        (hello),
+      .hello_prev   (hello_prev),
+      .older_sure   (older_sure),
+      .take_sel     (take_sel),
+      .split_sel    (split_sel),
       .older_late   (older_late),
       .retire_req   (retire_req),
       .retire_commit(retire_commit),
@@ -203,25 +209,22 @@ module lsc_sched_grant
   );
 
   // Grant at the boundary. The requests were ranked in the cycle before, so
-  // only a context freed since then, the free entry count and a HELLO remain.
+  // only a context freed since then, the free entry count and a HELLO of this
+  // cycle remain. Such a HELLO withdraws the link's requests, but they still
+  // count against the entries of younger requests, to keep this stage short.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       logic [CountBits-1:0] count;
       logic ok;
       logic masked;
-      count = older_local[i];
-      for (int l = 0; l < NumLinks; l++) begin
-        if (!hello_recent[l]) begin
-          count += older_link[i][l];
-        end
-      end
+      count = older_sure[i];
       for (int c = 0; c < NumCtx; c++) begin
         if (older_late[i][c] && ctx_free[c]) begin
           count += 1'b1;
         end
       end
       port[i] = count;
-      masked = linked[i] && hello_recent[instr[i].link_west];
+      masked = linked[i] && hello[instr[i].link_west];
       ok = (sure[i] || (late[i] && ctx_free[instr[i].ctx])) && !masked;
       grant[i] = boundary && ok && (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
       grant_local[i] = grant[i] && !linked[i];
@@ -256,6 +259,14 @@ module lsc_sched_grant
     end
   end
 
+  // Find the merge length of every head
+  always_comb begin
+    for (int i = 0; i < NumPatches; i++) begin
+      length[i] =
+          larger(patch_cfg[instr[i].patch_a].distance, patch_cfg[instr[i].patch_b].distance);
+    end
+  end
+
   // Collect the promised starts of the pairings
   always_comb begin
     xmerge = '0;
@@ -283,7 +294,7 @@ module lsc_sched_grant
       // Cut a broken owner's merge short so that its next round is its last.
       // Its commit entry then sees the end of its active rounds in the plan.
       if (boundary && owner && pair[k].step == PairRunning && pair[k].broken &&
-          !hello_recent[k/NumLinkTags] && mode[c] == CtxMerge && ctx_left[c] != '0) begin
+          !hello[k/NumLinkTags] && mode[c] == CtxMerge && ctx_left[c] != '0) begin
         xshorten[x] = 1'b1;
         ctx_shorten[c] = 1'b1;
       end
@@ -388,11 +399,9 @@ module lsc_sched_grant
   // Decide each patch's next round
   always_comb begin
     for (int x = 0; x < NumPatches; x++) begin
-      dist_t length;
-      length = larger(patch_cfg[instr[x].patch_a].distance, patch_cfg[instr[x].patch_b].distance);
       state_next[x] = PatchIdle;
-      left_next[x] = '0;
-      last_next[x] = 1'b1;
+      left_next[x]  = '0;
+      last_next[x]  = 1'b1;
       if (held[x] || arm_hold[x]) begin
         state_next[x] = PatchHeld;
       end else if (xsplit[x]) begin
@@ -415,8 +424,8 @@ module lsc_sched_grant
         case (instr[x].opcode)
           OpMergeZz, OpMergeXx: begin
             state_next[x] = PatchMerge;
-            left_next[x]  = CountW'(length) - 1'b1;
-            last_next[x]  = length == dist_t'(1);
+            left_next[x]  = CountW'(length[x]) - 1'b1;
+            last_next[x]  = length[x] == dist_t'(1);
           end
           OpMeasure: state_next[x] = PatchMeasure;
           OpRotate: begin
@@ -472,30 +481,17 @@ module lsc_sched_grant
       ctx_start[c] = 1'b0;
       partner = ctx_link[c].role == RolePartner;
       for (int i = 0; i < NumPatches; i++) begin
-        dist_t length;
-        length = larger(patch_cfg[instr[i].patch_a].distance, patch_cfg[instr[i].patch_b].distance);
-        if (grant_local[i] && instr[i].ctx == ctx_t'(c)) begin
-          case (instr[i].opcode)
-            OpMergeZz, OpMergeXx: begin
-              mode_next[c] = CtxMerge;
-              ctx_left_next[c] = length - 1'b1;
-              plan_next[c].entry = alloc.free_idx[port[i][PortW-1:0]];
-              plan_next[c].op_id = instr[i].op_id;
-              plan_next[c].last_round = length == dist_t'(1);
-            end
-            OpMeasure: begin
-              mode_next[c] = CtxMeasure;
-              plan_next[c].entry = alloc.free_idx[port[i][PortW-1:0]];
-              plan_next[c].op_id = instr[i].op_id;
-              plan_next[c].last_round = 1'b1;
-            end
-            OpSplit: begin
-              split_start = 1'b1;
-              split_port = port[i][PortW-1:0];
-              split_id = instr[i].op_id;
-            end
-            default: ;
-          endcase
+        if (take_sel[c][i] && grant[i]) begin
+          mode_next[c] = (instr[i].opcode == OpMeasure) ? CtxMeasure : CtxMerge;
+          ctx_left_next[c] = length[i] - 1'b1;
+          plan_next[c].entry = alloc.free_idx[port[i][PortW-1:0]];
+          plan_next[c].op_id = instr[i].op_id;
+          plan_next[c].last_round = instr[i].opcode == OpMeasure || length[i] == dist_t'(1);
+        end
+        if (split_sel[c][i] && grant_local[i]) begin
+          split_start = 1'b1;
+          split_port = port[i][PortW-1:0];
+          split_id = instr[i].op_id;
         end
       end
       if (mode_next[c] != CtxNone) begin

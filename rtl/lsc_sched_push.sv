@@ -36,6 +36,7 @@ module lsc_sched_push
   logic      [           3:0] opcode_raw;
   gate_t                      gate;
   logic      [    CountW-1:0] count;
+  logic      [    CountW-1:0] aux;
   logic                       is_merge;
   logic                       is_split;
   logic                       is_measure;
@@ -63,6 +64,7 @@ module lsc_sched_push
     entry.link_west = push_instr[InstrLinkWestBit];
     entry.tag = push_instr[InstrLinkTagLsb+:LinkTagW];
     entry.basis_x = push_instr[InstrBasisXBit];
+    entry.aux = aux;
     entry.cond_pauli = push_instr[InstrCondPauliBit];
     entry.cond_idx = cond_idx;
     is_merge = entry.opcode == OpMergeZz || entry.opcode == OpMergeXx;
@@ -77,14 +79,14 @@ module lsc_sched_push
 
   // Stamp takers with the order counters
   always_comb begin
-    entry.aux = count;
+    aux = count;
     if (takes_ctx(entry.opcode)) begin
-      entry.aux = '0;
+      aux = '0;
       if (linked) begin
-        entry.aux[OrderCtxLsb+:OrderW] = pushed_all[entry.ctx];
-        entry.aux[OrderTagLsb+:OrderW] = pushed_tag[pair_of(entry.link_west, entry.tag)];
+        aux[OrderCtxLsb+:OrderW] = pushed_all[entry.ctx];
+        aux[OrderTagLsb+:OrderW] = pushed_tag[pair_of(entry.link_west, entry.tag)];
       end else begin
-        entry.aux[OrderCtxLsb+:OrderW] = pushed_cross[entry.ctx];
+        aux[OrderCtxLsb+:OrderW] = pushed_cross[entry.ctx];
       end
     end
   end

@@ -26,6 +26,8 @@ module lsc_sched_request
     input  order_t                      started_cross[    NumCtx],
     input  order_t                      started_tag  [  NumPairs],
     input  logic       [  NumPairs-1:0] marked,
+    input  logic       [  NumLinks-1:0] hello,
+    input  logic       [  NumLinks-1:0] hello_prev,
     // Decoded heads, registered
     output queued_t                     instr        [NumPatches],
     output logic       [NumPatches-1:0] joined,
@@ -38,9 +40,10 @@ module lsc_sched_request
     // Ranked requests, registered
     output logic       [NumPatches-1:0] sure,
     output logic       [NumPatches-1:0] late,
-    output logic       [           3:0] older_local  [NumPatches],
-    output logic       [           3:0] older_link   [NumPatches][NumLinks],
+    output logic       [           3:0] older_sure   [NumPatches],
     output logic       [    NumCtx-1:0] older_late   [NumPatches],
+    output logic       [NumPatches-1:0] take_sel     [    NumCtx],
+    output logic       [NumPatches-1:0] split_sel    [    NumCtx],
     // Heads to retire
     output logic       [NumPatches-1:0] retire_req,
     output logic       [NumPatches-1:0] retire_commit,
@@ -172,7 +175,8 @@ module lsc_sched_request
       patch_ok = valid_q[p] && !(held[p] && !release_patch[p]) && cfg_next[p].enable;
       partner_ok = valid_q[b] && !(held[b] && !release_patch[b]) && cfg_next[b].enable;
       request[p] = (ready_q[p] || kind_reserve[p] || kind_go[p] || kind_split_go[p] ||
-                    kind_split[p]) && patch_ok && (!two[p] || partner_ok);
+                    kind_split[p]) && patch_ok && (!two[p] || partner_ok) &&
+          !(linked[p] && (hello[instr[p].link_west] || hello_prev[instr[p].link_west]));
     end
   end
 
@@ -192,49 +196,48 @@ module lsc_sched_request
     end
   end
 
-  // Count the older entry candidates of every request
+  // Count the older entry candidates of every request, and select the request
+  // that may start or split each context
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sure <= '0;
       late <= '0;
       for (int i = 0; i < NumPatches; i++) begin
-        older_local[i] <= '0;
-        older_late[i]  <= '0;
-        for (int l = 0; l < NumLinks; l++) begin
-          older_link[i][l] <= '0;
-        end
+        older_sure[i] <= '0;
+        older_late[i] <= '0;
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        take_sel[c]  <= '0;
+        split_sel[c] <= '0;
       end
     end else begin
       sure <= sure_next;
       late <= late_next;
       for (int i = 0; i < NumPatches; i++) begin
-        logic [CountBits-1:0] local_count;
-        logic [CountBits-1:0] link_count[NumLinks];
+        logic [CountBits-1:0] sure_count;
         logic [NumCtx-1:0] late_ctx;
-        local_count = '0;
-        late_ctx = '0;
-        for (int l = 0; l < NumLinks; l++) begin
-          link_count[l] = '0;
-        end
+        sure_count = '0;
+        late_ctx   = '0;
         for (int j = 0; j < NumPatches; j++) begin
           if (j != i && older[j][i]) begin
-            if (cand_sure[j] && !linked[j]) begin
-              local_count += 1'b1;
-            end
-            for (int l = 0; l < NumLinks; l++) begin
-              if (cand_sure[j] && linked[j] && instr[j].link_west == l[0]) begin
-                link_count[l] += 1'b1;
-              end
+            if (cand_sure[j]) begin
+              sure_count += 1'b1;
             end
             if (cand_late[j]) begin
               late_ctx[instr[j].ctx] = 1'b1;
             end
           end
         end
-        older_local[i] <= local_count;
-        older_late[i]  <= late_ctx;
-        for (int l = 0; l < NumLinks; l++) begin
-          older_link[i][l] <= link_count[l];
+        older_sure[i] <= sure_count;
+        older_late[i] <= late_ctx;
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        for (int i = 0; i < NumPatches; i++) begin
+          logic here;
+          here = instr[i].ctx == ctx_t'(c);
+          take_sel[c][i] <= here && (sure_next[i] || late_next[i]) && needs_ctx[i] && !linked[i];
+          split_sel[c][i] <= here && sure_next[i] && instr[i].opcode == OpSplit &&
+              (!linked[i] || kind_split[i]);
         end
       end
     end

@@ -26,7 +26,7 @@ module lsc_sched_xlink
     output logic                 [    NumCtx-1:0] reserved,
     output logic                 [  NumPairs-1:0] start_merge,
     output logic                 [  NumPairs-1:0] start_split,
-    output logic                 [  NumLinks-1:0] hello_recent,
+    output logic                 [  NumLinks-1:0] hello_prev,
     // Queue heads to retire, one leaves per cycle
     input  logic                 [NumPatches-1:0] retire_req,
     input  logic                 [NumPatches-1:0] retire_commit,
@@ -42,8 +42,6 @@ module lsc_sched_xlink
   logic     [NumPairs-1:0] tag_epoch;
   dist_t                   ready_dist        [NumPairs];
   logic     [NumPairs-1:0] cancel_pending;
-  logic     [NumLinks-1:0] hello_q1;
-  logic     [NumLinks-1:0] hello_q2;
 
   pairing_t                pair_next         [NumPairs];
   logic     [NumPairs-1:0] tag_epoch_next;
@@ -52,6 +50,7 @@ module lsc_sched_xlink
   logic     [NumPairs-1:0] cancel_next;
   logic     [NumLinks-1:0] rx_error;
   logic     [NumLinks-1:0] hello_changed;
+  logic     [  NumCtx-1:0] reserved_next;
   dist_t                   go_length         [NumPairs];
 
   logic                    retire_free;
@@ -66,18 +65,13 @@ module lsc_sched_xlink
   always_comb begin
     for (int l = 0; l < NumLinks; l++) begin
       hello[l] = link_ctl.hello[l];
-      hello_recent[l] = hello[l] || hello_q1[l] || hello_q2[l];
     end
   end
 
   // Show the tag and context state
   always_comb begin
-    reserved = '0;
     for (int k = 0; k < NumPairs; k++) begin
       pair_idle[k] = pair[k].step == PairIdle && !cancel_pending[k];
-      if (pair[k].step inside {PairHeld, PairGoDecoded, PairGoSent}) begin
-        reserved[pair[k].ctx] = 1'b1;
-      end
       start_merge[k] = boundary && !hello[k/NumLinkTags] &&
           pair[k].step inside {PairGoDecoded, PairGoSent};
       start_split[k] = boundary && (pair[k].step == PairSplitGo ||
@@ -213,26 +207,36 @@ module lsc_sched_xlink
     end
   end
 
+  // Keep the reserved contexts in a register, because the grant reads them late
+  always_comb begin
+    reserved_next = '0;
+    for (int k = 0; k < NumPairs; k++) begin
+      if (pair_next[k].step inside {PairHeld, PairGoDecoded, PairGoSent}) begin
+        reserved_next[pair_next[k].ctx] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      reserved <= '0;
       for (int k = 0; k < NumPairs; k++) begin
         pair[k] <= '0;
         ready_dist[k] <= '0;
       end
       tag_epoch <= '0;
       ready_latched <= '0;
-      hello_q1 <= '0;
-      hello_q2 <= '0;
+      hello_prev <= '0;
       link_error <= 1'b0;
     end else begin
+      reserved <= reserved_next;
       for (int k = 0; k < NumPairs; k++) begin
         pair[k] <= pair_next[k];
         ready_dist[k] <= ready_dist_next[k];
       end
       tag_epoch <= tag_epoch_next;
       ready_latched <= ready_next;
-      hello_q1 <= hello;
-      hello_q2 <= hello_q1;
+      hello_prev <= hello;
       link_error <= |{rx_error, hello_changed, hello_marks};
     end
   end
