@@ -59,4 +59,6 @@ puts "==== cell usage"
 report_cell_usage -flat
 puts "==== worst path"
 report_checks -path_delay max
+puts "==== worst endpoints"
+report_checks -path_delay max -path_count 10 -format end
 puts "==== end"

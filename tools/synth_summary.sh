@@ -21,7 +21,7 @@ read_figure() {
 }
 
 missing=0
-for section in "results" "cell usage" "worst path" "end"; do
+for section in "results" "cell usage" "worst path" "worst endpoints" "end"; do
     if ! grep -qx "==== $section" "$log"; then
         echo "synth_summary: section '$section' is missing from $log" >&2
         missing=1
@@ -42,6 +42,35 @@ for name in cells registers area slack tns; do
         missing=1
     fi
 done
+
+# Read the worst endpoints, one line each, and name the unit of each from its
+# instance path (u_sched.u_grant becomes lsc_sched/u_grant)
+endpoints=$(awk '
+    /^==== / { in_section = ($0 == "==== worst endpoints"); next }
+    !in_section || /^[[:space:]]*$/ { next }
+    /^Note: / { next }
+    /^Endpoint [^ ]+, slack -?[0-9.]+, from / {
+        name = $2; sub(/,$/, "", name)
+        slack = $4; sub(/,$/, "", slack)
+        unit = "top-level port"
+        if (index(name, ".") > 0) {
+            count = split(name, part, ".")
+            unit = part[1]; sub(/^u_/, "lsc_", unit)
+            if (count > 2 && part[2] ~ /^u_/) unit = unit "/" part[2]
+        }
+        printf "%10s ns  %-22s %s\n", slack, unit, name
+        next
+    }
+    { print "unparsed: " $0; bad = 1 }
+    END { exit bad }' "$log") || {
+    echo "synth_summary: a line of the worst endpoints section of $log did not parse" >&2
+    echo "$endpoints" | grep '^unparsed: ' >&2 || true
+    missing=1
+}
+if [[ -z $endpoints ]] && (( ! missing )); then
+    echo "synth_summary: the worst endpoints section of $log lists no endpoint" >&2
+    missing=1
+fi
 if (( missing )); then
     exit 1
 fi
@@ -57,5 +86,7 @@ printf '%-22s %s um2\n' "area" "$area"
 printf '%-22s %s ns (%s)\n' "worst setup slack" "$slack" "$verdict"
 printf '%-22s %s ns\n' "total negative slack" "$tns"
 printf '%-22s %s\n' "hold" "not timed by synthesis"
+echo "worst endpoints, setup slack at the slow corner:"
+echo "$endpoints"
 
 [[ $verdict == met ]]
