@@ -64,7 +64,7 @@ Units
        and the owner and partner roles of cross-instance merges.
    * - ``lsc_commit``
      - Sixteen commit entries, the correction record match, exactly-once
-       commit, and the 256-entry outcome table.
+       commit, the retire path, and the 256-entry outcome table.
    * - ``lsc_frame``
      - X, Z and transform per patch, with the adjusted-update rule.
    * - ``lsc_ffwd``
@@ -285,6 +285,19 @@ records the target patch's transform in that cycle.
 
 A correction record accepted at edge 0 is matched and, if its entry is
 complete, committed at edge 1. ``commit_bus`` is valid in the following cycle.
+
+The scheduler retires a cross-instance operation that was cancelled before
+it ran through ``alloc.retire_*``. A retire is taken in a cycle in which
+``retire_valid`` and ``retire_ready`` are both high, and it is committed at
+that edge like a regular commit: outcome 0, unreliable set, the current round
+number as the round tag, through the outcome table and ``commit_bus``, so that
+the outcome log takes it too. A retire makes no frame update. If
+``retire_entry_valid`` is set, the commit entry ``retire_entry`` is freed at
+the same edge without waiting for its records, and a later record for that ID
+is dropped with the decoder error. ``retire_ready`` is low in reset, in the
+first cycle after it, and in every cycle in which a regular commit takes the
+broadcast, so a retire never collides with one. The scheduler must hold
+``retire_valid`` and the retire fields until the retire is taken.
 The feed-forward unit decides and selects in that cycle and registers the issue
 beat at edge 2. The frame applies the commit's update at edge 2.
 

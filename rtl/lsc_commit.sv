@@ -175,6 +175,20 @@ module lsc_commit
 
   assign commit_vec = (|rec_ready) ? rec_ready : ready_first;
 
+  // Take a retire only in a cycle with no regular commit
+  logic       retire_take;
+  entry_vec_t retire_vec;
+
+  assign alloc.retire_ready = ready_q && rst_n && !(|commit_vec);
+  assign retire_take = alloc.retire_valid && alloc.retire_ready;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      retire_vec[e] = retire_take && alloc.retire_entry_valid
+          && (alloc.retire_entry == entry_t'(e));
+    end
+  end
+
   // Select the committed entry
   commit_t    commit_next;
   frame_upd_t upd_next;
@@ -198,6 +212,24 @@ module lsc_commit
     end
   end
 
+  // Commit a retired ID with outcome 0, unreliable, in the current round
+  logic    commit_any;
+  commit_t commit_data;
+
+  assign commit_any = (|commit_vec) || retire_take;
+
+  always_comb begin
+    commit_data = commit_next;
+    if (retire_take) begin
+      commit_data = '{
+          op_id: alloc.retire_op_id,
+          outcome: 1'b0,
+          unreliable: 1'b1,
+          round: cadence.round
+      };
+    end
+  end
+
   // Register the broadcast
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -206,8 +238,8 @@ module lsc_commit
       commit_bus.upd_valid <= 1'b0;
       commit_bus.upd       <= '0;
     end else begin
-      commit_bus.valid     <= |commit_vec;
-      commit_bus.data      <= commit_next;
+      commit_bus.valid     <= commit_any;
+      commit_bus.data      <= commit_data;
       commit_bus.upd_valid <= (|commit_vec) && (upd_next.pauli != PauliI);
       commit_bus.upd       <= upd_next;
     end
@@ -249,7 +281,7 @@ module lsc_commit
   // Update entry state
   entry_vec_t valid_next;
 
-  assign valid_next = alloc_hit | (ent_valid & ~commit_vec);
+  assign valid_next = alloc_hit | (ent_valid & ~commit_vec & ~retire_vec);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -349,10 +381,10 @@ module lsc_commit
       .rst_n            (rst_n),
       .set_valid        (otab_push.set_valid),
       .set_id           (otab_push.set_id),
-      .commit_valid     (|commit_vec),
-      .commit_id        (commit_next.op_id),
-      .commit_outcome   (commit_next.outcome),
-      .commit_unreliable(commit_next.unreliable),
+      .commit_valid     (commit_any),
+      .commit_id        (commit_data.op_id),
+      .commit_outcome   (commit_data.outcome),
+      .commit_unreliable(commit_data.unreliable),
       .rd_id            (otab_id),
       .rd_row           (otab_row)
   );
@@ -365,12 +397,5 @@ module lsc_commit
   assign otab_cond.row[0] = otab_row[1];
   assign otab_cond.row[1] = otab_row[2];
   assign otab_regs.row[0] = otab_row[3];
-
-  // Nothing is retired until cross-instance roles exist
-  assign alloc.retire_ready = 1'b1;
-
-  logic unused_retire;
-  assign unused_retire = ^{alloc.retire_valid, alloc.retire_op_id, alloc.retire_entry_valid,
-      alloc.retire_entry};
 
 endmodule

@@ -24,7 +24,15 @@ module lsc_commit_checker
     input logic                decoder_error,
     input logic                cor_tvalid,
     input logic                cor_tready,
-    input logic     [    31:0] cor_tdata
+    input logic     [    31:0] cor_tdata,
+    input round_t              round,
+    input logic                retire_valid,
+    input logic                retire_ready,
+    input op_id_t              retire_id,
+    input logic                retire_frees,
+    input entry_t              retire_entry,
+    input logic                regular_valid,
+    input commit_t             commit_data
 );
 
   localparam int unsigned RecordStages = 2;
@@ -44,6 +52,70 @@ module lsc_commit_checker
   logic       rec_final      [ RecordStages];
   logic       rec_bad_session[ RecordStages];
   logic       rec_known      [ RecordStages];
+
+  // Retire handshake
+  localparam int unsigned RetireW = OpIdW + 1 + EntryW;
+
+  logic                 retire_take;
+  logic   [RetireW-1:0] retire_fields;
+  logic   [RetireW-1:0] retire_fields_q;
+  logic                 retire_id_live;
+  logic   [        1:0] up_cycles;
+  logic                 retired_q;
+  op_id_t               retired_id;
+  round_t               retired_round;
+
+  assign retire_take   = retire_valid && retire_ready;
+  assign retire_fields = {retire_id, retire_frees, retire_entry};
+
+  always_comb begin
+    retire_id_live = 1'b0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      retire_id_live |= live[e] && (live_id[e] == retire_id);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_cycles <= '0;
+      retired_q <= 1'b0;
+    end else begin
+      up_cycles <= {up_cycles[0], 1'b1};
+      retired_q <= retire_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retire_fields_q <= retire_fields;
+    retired_id    <= retire_id;
+    retired_round <= round;
+  end
+
+  a_retire_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !retire_ready);
+
+  a_retire_ready_low_after_reset :
+  assert property (@(posedge clk) rst_n && !up_cycles[0] |-> !retire_ready);
+
+  a_retire_ready_when_free :
+  assert property (@(posedge clk) rst_n && up_cycles[1] |-> retire_ready == !regular_valid);
+
+  a_retire_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && !retire_ready |=> retire_valid && (retire_fields == retire_fields_q));
+
+  a_retire_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retired_q |-> commit_valid && (commit_data.op_id == retired_id) && !commit_data.outcome
+      && commit_data.unreliable && (commit_data.round == retired_round));
+
+  a_retire_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_take && retire_frees |-> live[retire_entry] && (live_id[retire_entry] == retire_id));
+
+  a_retire_without_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_take && !retire_frees |-> !retire_id_live);
 
   // Entry of the ID committed in this cycle
   entry_vec_t commit_hit;
@@ -211,11 +283,11 @@ module lsc_commit_checker
 
   // Exactly-once commit
   a_commit_held_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_hit != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && !retired_q |-> commit_hit != '0);
 
   a_commit_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> (commit_hit & ~(got_par & got_end)) == '0
+      commit_valid && !retired_q |-> (commit_hit & ~(got_par & got_end)) == '0
       && (commit_hit & ~(got_final | (rec_final[RecordStages-1] ? take_hit : '0))) == '0);
 
   // Allocation and free list
@@ -281,10 +353,18 @@ bind lsc_commit lsc_commit_checker u_commit_checker (
     .set_id       (otab_push.set_id),
     .commit_valid (commit_bus.valid),
     .commit_id    (commit_bus.data.op_id),
-    .table_valid  (|commit_vec),
-    .table_id     (commit_next.op_id),
+    .table_valid  (commit_any),
+    .table_id     (commit_data.op_id),
     .decoder_error(events.decoder_error),
     .cor_tvalid   (cor_tvalid),
     .cor_tready   (cor_tready),
-    .cor_tdata    (cor_tdata)
+    .cor_tdata    (cor_tdata),
+    .round        (cadence.round),
+    .retire_valid (alloc.retire_valid),
+    .retire_ready (alloc.retire_ready),
+    .retire_id    (alloc.retire_op_id),
+    .retire_frees (alloc.retire_entry_valid),
+    .retire_entry (alloc.retire_entry),
+    .regular_valid(|commit_vec),
+    .commit_data  (commit_bus.data)
 );
