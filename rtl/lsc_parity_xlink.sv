@@ -288,7 +288,20 @@ module lsc_parity_xlink
     end
   end
 
-  // Start, break and end pairings
+  // Start, break and end pairings. A plan that names another pairing while
+  // one is still held replaces it, so that a pairing whose split never came
+  // cannot hold the context for good.
+  logic new_pair[NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      new_pair[c] = plan_valid && plan_active[c] && (plan_xlink[c].role != RoleLocal)
+          && (!pair_run[c] || (pair_owner[c] != (plan_xlink[c].role == RoleOwner))
+          || (pair_west[c] != plan_xlink[c].link_west) || (pair_tag[c] != plan_xlink[c].tag)
+          || (pair_epoch[c] != plan_xlink[c].epoch));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
@@ -301,16 +314,15 @@ module lsc_parity_xlink
       end
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (done[c]) begin
-          pair_run[c] <= 1'b0;
-        end else if (plan_valid && plan_active[c] && (plan_xlink[c].role != RoleLocal)
-            && !pair_run[c]) begin
+        if (new_pair[c]) begin
           pair_run[c]    <= 1'b1;
           pair_owner[c]  <= plan_xlink[c].role == RoleOwner;
           pair_west[c]   <= plan_xlink[c].link_west;
           pair_tag[c]    <= plan_xlink[c].tag;
           pair_epoch[c]  <= plan_xlink[c].epoch;
-          pair_broken[c] <= 1'b0;
+          pair_broken[c] <= hello[plan_xlink[c].link_west];
+        end else if (done[c]) begin
+          pair_run[c] <= 1'b0;
         end else if (pair_run[c] && ctx_hello[c]) begin
           pair_broken[c] <= 1'b1;
         end
@@ -363,7 +375,7 @@ module lsc_parity_xlink
       end
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (!pair_run[c]) begin
+        if (!pair_run[c] || new_pair[c]) begin
           begun[c]   <= '0;
           settled[c] <= '0;
           reports[c] <= '0;
