@@ -180,7 +180,8 @@ Cross-instance contexts
 A context whose plan carries a role in ``plan.xlink`` runs the same pipeline,
 and ``lsc_parity_xlink`` handles its pairing. The pairing (role, link, tag and
 epoch) is taken from the first plan that names it and is kept until the
-context is released. The merged rounds between the last merge round and the
+context is released, or until a plan names a different pairing for that
+context. The merged rounds between the last merge round and the
 split are not active, so they are neither reported nor settled.
 
 A partner context sends one report per active round on its link and tag. The
