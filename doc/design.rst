@@ -182,7 +182,9 @@ and ``lsc_parity_xlink`` handles its pairing. The pairing (role, link, tag and
 epoch) is taken from the first plan that names it and is kept until the
 context is released, or until a plan names a different pairing for that
 context. The merged rounds between the last merge round and the
-split are not active, so they are neither reported nor settled.
+split are neither reported nor settled. The owner tells them by their missing
+commit entry, and the partner by ``last_round``, which the plan sets in the
+partner's last merge round as in the owner's.
 
 A partner context sends one report per active round on its link and tag. The
 report is registered at the edge at which the round closes and is valid on

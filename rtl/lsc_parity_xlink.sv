@@ -66,6 +66,10 @@ module lsc_parity_xlink
   index_t             reports      [  NumCtx];
   logic               tail_live    [  NumCtx];
 
+  // Partner rounds: merged rounds after the last merge round go unreported
+  logic               merge_over   [  NumCtx];
+  logic               win_reported [  NumCtx];
+
   // Owner rounds waiting to settle
   pending_idx_t       slot_round   [  NumCtx] [    Pending];
   entry_t             slot_entry   [  NumCtx] [    Pending];
@@ -238,8 +242,7 @@ module lsc_parity_xlink
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       logic split_wait;
-      partner_close[c] = pair_run[c] && !pair_owner[c] && close[c] && win_active[c]
-          && (win_xlink[c].role == RolePartner);
+      partner_close[c] = pair_run[c] && !pair_owner[c] && close[c] && win_reported[c];
       partner_send[c] = partner_close[c] && !pair_broken[c] && !ctx_hello[c];
       split_wait = pair_run[c] && !pair_owner[c] && win_valid && win_active[c]
           && (win_xlink[c].role == RolePartner) && win_xlink[c].split_round && !closed[c];
@@ -394,6 +397,30 @@ module lsc_parity_xlink
         end
         if (open_start) begin
           tail_live[c] <= alloc[c];
+        end
+      end
+    end
+  end
+
+  // Mark the partner rounds to report as their windows open
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        merge_over[c]   <= 1'b0;
+        win_reported[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic partner_round;
+        partner_round = open_active[c] && (open_xlink[c].role == RolePartner);
+        if (new_pair[c] || !pair_run[c]) begin
+          merge_over[c] <= 1'b0;
+        end else if (open_start && partner_round && open_last_round[c]) begin
+          merge_over[c] <= 1'b1;
+        end
+        if (open_start) begin
+          win_reported[c] <= pair_run[c] && !pair_owner[c] && partner_round
+              && (open_xlink[c].split_round || !merge_over[c]);
         end
       end
     end

@@ -113,6 +113,7 @@ module lsc_parity_checker
   int unsigned p_opened    [NumCtx];
   int unsigned p_sent      [NumCtx];
   logic        p_split_sent[NumCtx];
+  logic        p_merge_over[NumCtx];
   int unsigned o_opened    [NumCtx];
   int unsigned o_settled   [NumCtx];
   logic        o_due_valid [NumCtx] [MaxRounds];
@@ -148,6 +149,7 @@ module lsc_parity_checker
           p_opened[c] <= 0;
           p_sent[c] <= 0;
           p_split_sent[c] <= 1'b0;
+          p_merge_over[c] <= 1'b0;
           o_opened[c] <= 0;
           o_settled[c] <= 0;
           for (int k = 0; k < MaxRounds; k++) begin
@@ -157,8 +159,15 @@ module lsc_parity_checker
           if (hello[x_west[c]]) begin
             x_broken[c] <= 1'b1;
           end
+          // A partner reports its merge rounds and its split round, and
+          // none of the merged rounds after its last merge round.
           if (boundary && open_plan[c].active && (open_xlink[c].role == RolePartner)) begin
-            p_opened[c] <= p_opened[c] + 1;
+            if (open_xlink[c].split_round || !p_merge_over[c]) begin
+              p_opened[c] <= p_opened[c] + 1;
+            end
+            if (open_plan[c].last_round) begin
+              p_merge_over[c] <= 1'b1;
+            end
           end
           if (tx_now[c]) begin
             p_sent[c] <= p_sent[c] + 1;
