@@ -50,8 +50,9 @@ Units
      - Contents
    * - ``lsc_sched``
      - Cadence and bank pointer, instruction payload array with its free
-       list, per-patch index queues and head registers, push checks, per-patch
-       state machines, the phase-0 grant step, and the mask frame builder.
+       list, per-patch index queues with head and look-ahead registers, push
+       checks, per-patch state machines, the phase-0 grant step, and the mask
+       frame builder.
    * - ``lsc_ingest``
      - Four lane front ends, the three-bank round buffer, deadline and
        erasures, the event frame serializer and the lost-round rule.
@@ -199,6 +200,12 @@ entry armed at the end of that cycle. An entry that is already decided not
 taken is dropped in the same cycle, so its patch is released in the next. A
 decided, taken conditional is selected from the armed register in the next
 cycle, so its issue beat is valid from phase 2 when it arms in phase 0.
+
+Each patch queue keeps the instruction behind its head in a look-ahead
+register, so that it heads the queue in the cycle after the head leaves. The
+queue refills these registers from the payload array, one read per cycle for
+all patches in turn, and a read that lands on an empty queue is shown as its
+head in the cycle in which it arrives.
 
 Push
 ----

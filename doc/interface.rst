@@ -762,14 +762,30 @@ dropped.
 
 A non-Pauli conditional is armed in the first cycle in which it heads its
 patch's queue and the patch has no operation in the current round nor in the
-round already decided. A Pauli conditional is armed even while its patch is
-disabled. From then on
-the patch is held, idle in every round, until the conditional is decided and,
-if taken, issued. The conditional stays at the head of its queue while it
-holds the patch, so every instruction behind it waits, Pauli conditionals
-included. The patch is released in the cycle after the issue transfer or the
-not-taken decision, the conditional leaves the queue, and the patch is free at
-the next phase 0.
+round already decided. A hold for a conditional ahead of it is not an
+operation. A Pauli conditional is armed even while its patch is disabled. From
+then on the patch is held, idle in every round, until the conditional is
+decided and, if taken, issued. The conditional stays at the head of its queue
+while it holds the patch, so every instruction behind it waits, Pauli
+conditionals included. The patch is released in the cycle after the issue
+transfer or the not-taken decision, the conditional leaves the queue, and the
+patch is free for other operations at the next phase 0.
+
+An instruction heads its queue from the cycle after the push that brings it
+into an empty queue, from the cycle after the instruction ahead of it starts
+or, if that is a Pauli conditional, arms, and from the release cycle if that is
+a non-Pauli conditional. At most one conditional arms per patch in a cycle.
+So a run of Pauli conditionals arms one per cycle, and a non-Pauli conditional
+directly behind another one arms in the release cycle when its patch is free.
+A conditional that is already decided not taken when it arms releases its
+patch in the next cycle, so a run of them also arms one per cycle.
+
+The block keeps the first two instructions of each patch's queue in registers
+and reads the others from its instruction store, one per cycle for all patches
+in turn. The arming cycles above are exact while no other patch has had more
+than two instructions queued in the last 16 cycles. Otherwise reads for other
+patches can come first, and a conditional can arm up to 7 cycles later than
+given above.
 
 An armed, decided, taken non-Pauli conditional waits for the issue port. The
 port sends one beat per cycle, always the oldest waiting conditional by push

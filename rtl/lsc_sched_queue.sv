@@ -18,24 +18,34 @@ module lsc_sched_queue
 
   localparam int unsigned PayloadW = $bits(queued_t);
   localparam int unsigned PatchCountW = $clog2(NumPatches + 1);
+  localparam int unsigned SlotItems = 4;
 
   // Payload entries in use and their push order among live entries
   logic    [ QueueDepth-1:0] live;
   logic    [ QueueDepth-1:0] occupied;
   logic    [       QueueW:0] level_held;
-  qidx_t                     rank         [QueueDepth];
+  qidx_t                     rank           [QueueDepth];
 
   // Index queues
-  qidx_t                     fifo_mem     [NumPatches] [QueueDepth];
-  qidx_t                     rd_ptr       [NumPatches];
-  qidx_t                     wr_ptr       [NumPatches];
-  logic    [       QueueW:0] fifo_count   [NumPatches];
-  qidx_t                     first        [NumPatches];
+  qidx_t                     fifo_mem       [NumPatches] [QueueDepth];
+  qidx_t                     fetch_ptr      [NumPatches];
+  qidx_t                     wr_ptr         [NumPatches];
+  logic    [       QueueW:0] fifo_count     [NumPatches];
+  logic    [       QueueW:0] unfetched      [NumPatches];
+  qidx_t                     first          [NumPatches];
 
-  // Head registers
+  // Head and look-ahead registers
+  logic    [ NumPatches-1:0] front_valid;
+  qidx_t                     front_entry    [NumPatches];
+  queued_t                   front_payload  [NumPatches];
+  logic    [ NumPatches-1:0] next_valid;
+  qidx_t                     next_entry     [NumPatches];
+  queued_t                   next_payload   [NumPatches];
+
+  // Heads as the grant sees them
   logic    [ NumPatches-1:0] head_valid;
-  qidx_t                     head_entry   [NumPatches];
-  queued_t                   head_payload [NumPatches];
+  qidx_t                     head_entry     [NumPatches];
+  queued_t                   head_payload   [NumPatches];
 
   // Refill read in flight
   logic                      refill_valid;
@@ -43,7 +53,15 @@ module lsc_sched_queue
   qidx_t                     refill_entry;
   patch_t                    refill_next;
   logic                      read_en;
+  logic    [ NumPatches-1:0] arrive;
   logic    [ NumPatches-1:0] direct;
+  logic    [ NumPatches-1:0] room;
+  logic    [ NumPatches-1:0] front_valid_d;
+  logic    [ NumPatches-1:0] next_valid_d;
+  qidx_t                     front_entry_d  [NumPatches];
+  qidx_t                     next_entry_d   [NumPatches];
+  queued_t                   front_payload_d[NumPatches];
+  queued_t                   next_payload_d [NumPatches];
   patch_t                    read_patch;
   queued_t                   read_data;
 
@@ -53,8 +71,8 @@ module lsc_sched_queue
 
   // Entries freed last cycle, applied to the ranks this cycle
   logic    [ NumPatches-1:0] freeing;
-  qidx_t                     freeing_entry[NumPatches];
-  qidx_t                     freeing_rank [NumPatches];
+  qidx_t                     freeing_entry  [NumPatches];
+  qidx_t                     freeing_rank   [NumPatches];
   logic    [ QueueDepth-1:0] free_mask;
   logic    [PatchCountW-1:0] free_count;
   logic    [       QueueW:0] live_count;
@@ -165,60 +183,133 @@ module lsc_sched_queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPatches; p++) begin
-        rd_ptr[p] <= '0;
-        wr_ptr[p] <= '0;
+        fetch_ptr[p]  <= '0;
+        wr_ptr[p]     <= '0;
         fifo_count[p] <= '0;
+        unfetched[p]  <= '0;
       end
     end else begin
       for (int p = 0; p < NumPatches; p++) begin
         logic push_here;
-        push_here = push_en && push_patches[p];
+        logic fetch_here;
+        push_here  = push_en && push_patches[p];
+        fetch_here = read_en && read_patch == patch_t'(p);
         if (push_here) begin
           wr_ptr[p] <= wr_ptr[p] + 1'b1;
         end
-        if (pop_valid[p]) begin
-          rd_ptr[p] <= rd_ptr[p] + 1'b1;
+        if (fetch_here || direct[p]) begin
+          fetch_ptr[p] <= fetch_ptr[p] + 1'b1;
         end
         fifo_count[p] <= fifo_count[p] + (QueueW + 1)'(push_here) - (QueueW + 1)'(pop_valid[p]);
+        unfetched[p] <= unfetched[p] + (QueueW + 1)'(push_here && !direct[p]) -
+            (QueueW + 1)'(fetch_here);
       end
     end
   end
 
-  // Pick a head to refill
+  // Find patches with a free register slot. A read in flight holds a slot.
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      arrive[p] = refill_valid && refill_patch == patch_t'(p);
+      room[p]   = !next_valid[p] && !(front_valid[p] && arrive[p]);
+    end
+  end
+
+  // Pick a patch to refill, in turn
   always_comb begin
     read_en = 1'b0;
     read_patch = '0;
     for (int p = 0; p < NumPatches; p++) begin
-      first[p] = fifo_mem[p][rd_ptr[p]];
+      first[p] = fifo_mem[p][fetch_ptr[p]];
     end
     for (int i = NumPatches - 1; i >= 0; i--) begin
       patch_t candidate;
       candidate = refill_next + patch_t'(i);
-      if (fifo_count[candidate] != '0 && !head_valid[candidate] &&
-          !(refill_valid && refill_patch == candidate)) begin
+      if (unfetched[candidate] != '0 && room[candidate]) begin
         read_en = 1'b1;
         read_patch = candidate;
       end
     end
   end
 
-  // Load empty queue heads from the push
+  // Load a push straight into the registers when nothing is waiting ahead of
+  // it. A pop of this cycle makes room, but only here, to keep the pop off the
+  // read address path.
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
-      direct[p] = push_en && push_patches[p] && fifo_count[p] == '0;
+      direct[p] = push_en && push_patches[p] && unfetched[p] == '0 && (room[p] || pop_valid[p]);
     end
   end
 
-  // Refill the head registers
+  // Show a read that lands on an empty queue as its head in the same cycle,
+  // so that an instruction behind one that has just left can arm at once
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      if (front_valid[p]) begin
+        head_valid[p]   = 1'b1;
+        head_entry[p]   = front_entry[p];
+        head_payload[p] = front_payload[p];
+      end else begin
+        head_valid[p]   = arrive[p];
+        head_entry[p]   = refill_entry;
+        head_payload[p] = read_data;
+      end
+    end
+  end
+
+  // Keep the first two of head, look-ahead, read data and push, in queue
+  // order, after a pop
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      logic    [SlotItems-1:0] item_valid;
+      qidx_t                   item_entry   [SlotItems];
+      queued_t                 item_payload [SlotItems];
+      logic                    skip;
+      logic                    filled_front;
+
+      item_valid = {direct[p], arrive[p], next_valid[p], front_valid[p]};
+      item_entry = '{front_entry[p], next_entry[p], refill_entry, alloc_idx};
+      item_payload = '{front_payload[p], next_payload[p], read_data, push_entry};
+
+      skip = pop_valid[p];
+      filled_front = 1'b0;
+      front_valid_d[p] = 1'b0;
+      next_valid_d[p] = 1'b0;
+      front_entry_d[p] = item_entry[0];
+      next_entry_d[p] = item_entry[1];
+      front_payload_d[p] = item_payload[0];
+      next_payload_d[p] = item_payload[1];
+      for (int i = 0; i < SlotItems; i++) begin
+        if (item_valid[i]) begin
+          if (skip) begin
+            skip = 1'b0;
+          end else if (!filled_front) begin
+            filled_front = 1'b1;
+            front_valid_d[p] = 1'b1;
+            front_entry_d[p] = item_entry[i];
+            front_payload_d[p] = item_payload[i];
+          end else begin
+            next_valid_d[p]   = 1'b1;
+            next_entry_d[p]   = item_entry[i];
+            next_payload_d[p] = item_payload[i];
+          end
+        end
+      end
+    end
+  end
+
+  // Step the refill read and the head and look-ahead registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refill_valid <= 1'b0;
       refill_patch <= '0;
       refill_entry <= '0;
       refill_next  <= '0;
-      head_valid   <= '0;
+      front_valid  <= '0;
+      next_valid   <= '0;
       for (int p = 0; p < NumPatches; p++) begin
-        head_entry[p] <= '0;
+        front_entry[p] <= '0;
+        next_entry[p]  <= '0;
       end
     end else begin
       refill_valid <= read_en;
@@ -227,28 +318,20 @@ module lsc_sched_queue
         refill_entry <= first[read_patch];
         refill_next  <= read_patch + 1'b1;
       end
+      front_valid <= front_valid_d;
+      next_valid  <= next_valid_d;
       for (int p = 0; p < NumPatches; p++) begin
-        if (pop_valid[p]) begin
-          head_valid[p] <= 1'b0;
-        end else if (direct[p]) begin
-          head_valid[p] <= 1'b1;
-          head_entry[p] <= alloc_idx;
-        end else if (refill_valid && refill_patch == patch_t'(p)) begin
-          head_valid[p] <= 1'b1;
-          head_entry[p] <= refill_entry;
-        end
+        front_entry[p] <= front_entry_d[p];
+        next_entry[p]  <= next_entry_d[p];
       end
     end
   end
 
-  // Load head payloads
+  // Load the payloads alongside
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPatches; p++) begin
-      if (direct[p]) begin
-        head_payload[p] <= push_entry;
-      end else if (refill_valid && refill_patch == patch_t'(p)) begin
-        head_payload[p] <= read_data;
-      end
+      front_payload[p] <= front_payload_d[p];
+      next_payload[p]  <= next_payload_d[p];
     end
   end
 
