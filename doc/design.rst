@@ -69,7 +69,7 @@ Units
    * - ``lsc_frame``
      - X, Z and transform per patch, with the adjusted-update rule.
    * - ``lsc_ffwd``
-     - Sixteen conditionals, push-time capture with the commit bypass,
+     - Sixteen conditionals, push-time capture from the outcome table,
        arming, the age matrix and the issue port.
    * - ``lsc_regs``
      - APB slave, configuration, push pair, map window, outcome log,
@@ -213,7 +213,10 @@ Push
 A push reaches the scheduler in the APB access cycle of the ``INSTR_HI``
 write. The scheduler, the outcome table lookup and the feed-forward unit answer
 in the same cycle, and ``push_ok`` gives ``pslverr``. ``cond.push_accept`` and
-``otab.set_valid`` pulse in that cycle for an accepted push.
+``otab.set_valid`` pulse in that cycle for an accepted push. The outcome table
+takes a commit at the commit edge, a cycle ahead of ``commit_bus``, so a
+conditional pushed while ``commit_bus`` carries one of its IDs finds that
+outcome in the table.
 
 Round timing budget
 ===================

@@ -147,25 +147,15 @@ module lsc_ffwd
 
   assign full = &valid_q;
 
-  // Look up awaited outcomes, with a commit of this cycle taking precedence
+  // Look up awaited outcomes. The table takes a commit at its commit edge, so
+  // it already holds the outcome that the broadcast carries in this cycle.
   always_comb begin
     logic [NumAwait-1:0] awaits;
-    op_id_t ids[NumAwait];
     awaits = cond_awaits(push.code);
-    ids[0] = push.id0;
-    ids[1] = push.id1;
     for (int a = 0; a < NumAwait; a++) begin
-      logic commit_hit;
-      commit_hit = commit_bus.valid && commit_bus.data.op_id == ids[a];
       push_unknown[a] = 1'b0;
       if (!awaits[a]) begin
         push_await[a] = '{known: 1'b1, outcome: 1'b0, unreliable: 1'b0};
-      end else if (commit_hit) begin
-        push_await[a] = '{
-            known: 1'b1,
-            outcome: commit_bus.data.outcome,
-            unreliable: commit_bus.data.unreliable
-        };
       end else if (otab.row[a].in_flight) begin
         push_await[a] = '{known: 1'b0, outcome: 1'b0, unreliable: 1'b0};
       end else begin

@@ -130,6 +130,26 @@ module lsc_ffwd_formal
     m_arm_rules : assume (!rst_n || arm_ok == '1);
   end
 
+  // Show a commit in the outcome table by the cycle of its broadcast, as the
+  // commit unit updates the table at the commit edge
+  logic [1:0] table_ok;
+
+  always_comb begin
+    op_id_t read_id[2];
+    read_id[0] = push.id0;
+    read_id[1] = push.id1;
+    for (int a = 0; a < 2; a++) begin
+      table_ok[a] = !commit_valid || (commit_data.op_id != read_id[a])
+          || (!otab_row[a].in_flight && otab_row[a].committed
+          && (otab_row[a].outcome == commit_data.outcome)
+          && (otab_row[a].unreliable == commit_data.unreliable));
+    end
+  end
+
+  always_comb begin
+    m_table_ahead : assume (table_ok == '1);
+  end
+
   // Watch one entry and one pair of entries, any indices but the same in every cycle
   cond_idx_t watch_q;
   cond_idx_t first_q;
@@ -223,9 +243,7 @@ module lsc_ffwd_formal
       push_known[a]   = 1'b1;
       push_outcome[a] = 1'b0;
       if (push_awaits[a]) begin
-        if (commit_valid && (commit_data.op_id == push_id[a])) begin
-          push_outcome[a] = commit_data.outcome;
-        end else if (otab_row[a].in_flight) begin
+        if (otab_row[a].in_flight) begin
           push_known[a] = 1'b0;
         end else begin
           push_outcome[a] = otab_row[a].outcome;
