@@ -262,6 +262,60 @@ module lsc_commit_checker
   a_quiet_after_reset :
   assert property (@(posedge clk) !rst_n |=> !commit_valid && !decoder_error);
 
+  // Twin of the proof property a_commit_prompt. A final record that finds its
+  // parity and end already in commits at the next edge, so its broadcast is
+  // valid two cycles after the record.
+  logic       cor_final_ok;
+  logic       final_pending;
+  entry_vec_t prompt_hit;
+  logic       prompt_now;
+  logic       prompt_q      [RecordStages];
+  op_id_t     prompt_id_q   [RecordStages];
+
+  assign cor_final_ok = cor_tvalid && cor_tready && cor_tdata[RecFinalBit]
+      && cor_tdata[RecSessionLsb+:SessionW] == session;
+
+  always_comb begin
+    final_pending = 1'b0;
+    for (int s = 0; s < RecordStages; s++) begin
+      final_pending |= rec_valid[s] && rec_final[s] && !rec_bad_session[s] && rec_id[s] == cor_id;
+    end
+    for (int e = 0; e < CommitEntries; e++) begin
+      prompt_hit[e] = held[e] && live_id[e] == cor_id && got_par[e] && got_end[e] && !got_final[e];
+    end
+  end
+
+  assign prompt_now = cor_final_ok && !final_pending && prompt_hit != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < RecordStages; s++) begin
+        prompt_q[s] <= 1'b0;
+      end
+    end else begin
+      prompt_q[0] <= prompt_now;
+      for (int s = 1; s < RecordStages; s++) begin
+        prompt_q[s] <= prompt_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prompt_id_q[0] <= cor_id;
+    for (int s = 1; s < RecordStages; s++) begin
+      prompt_id_q[s] <= prompt_id_q[s-1];
+    end
+  end
+
+  a_commit_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prompt_q[RecordStages-1] |-> commit_valid && commit_id == prompt_id_q[RecordStages-1])
+  else
+    $error(
+        "commit: operation %0d not committed at the edge after its final record",
+        prompt_id_q[RecordStages-1]
+    );
+
 endmodule
 
 bind lsc_commit lsc_commit_checker u_commit_checker (

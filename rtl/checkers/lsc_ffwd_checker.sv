@@ -23,7 +23,14 @@ module lsc_ffwd_checker
     input logic      [CondEntries-1:0] want_issue,
     input logic                        issue_load,
     input cond_idx_t                   issue_idx,
-    input cond_idx_t                   beat_idx
+    input cond_idx_t                   beat_idx,
+    input logic                        beat_valid,
+    input instr_t                      push_instr,
+    input otab_row_t                   otab_row     [          2],
+    input logic                        commit_valid,
+    input commit_t                     commit_data,
+    input logic      [CondEntries-1:0] in_port,
+    input logic      [CondEntries-1:0] free_now
 );
 
   localparam int unsigned LevelW = CondW + 1;
@@ -121,6 +128,193 @@ module lsc_ffwd_checker
   assert property (@(posedge clk) disable iff (!rst_n) oldest_ok)
   else $error("ffwd: entry %0d loaded ahead of an older waiting one", issue_idx);
 
+  // Twins of the proof properties a_ready_as_specified, a_issue_once and
+  // a_issue_bound, for every entry rather than one watched entry
+
+  localparam int unsigned NumAwait = 2;
+  localparam int unsigned CountW = CondW + 2;
+
+  typedef logic [CondEntries-1:0] cond_vec_t;
+  typedef logic [CountW-1:0] count_t;
+
+  function automatic logic [NumAwait-1:0] awaited(cond_e code);
+    case (code)
+      CondIfOne, CondIfZero: return 2'b01;
+      CondAlways: return 2'b00;
+      default: return 2'b11;
+    endcase
+  endfunction
+
+  function automatic logic condition_holds(cond_e code, logic [NumAwait-1:0] outcome);
+    case (code)
+      CondIfOne: return outcome[0];
+      CondIfZero: return !outcome[0];
+      CondIfXor: return outcome[0] != outcome[1];
+      CondIfXnor: return outcome[0] == outcome[1];
+      CondIfAnd: return outcome[0] && outcome[1];
+      CondIfOr: return outcome[0] || outcome[1];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  instr_cond_t                   push;
+  logic                          alloc;
+  logic        [   NumAwait-1:0] push_known;
+  logic        [   NumAwait-1:0] push_outcome;
+
+  // Entry models built from the pushes, the outcome table and the commits
+  logic        [CondEntries-1:0] model_used;
+  logic        [CondEntries-1:0] model_armed;
+  logic        [CondEntries-1:0] model_pauli;
+  logic        [CondEntries-1:0] model_issued;
+  cond_e                         model_code    [CondEntries];
+  op_id_t                        model_id      [CondEntries] [NumAwait];
+  logic        [   NumAwait-1:0] model_known   [CondEntries];
+  logic        [   NumAwait-1:0] model_outcome [CondEntries];
+  logic        [   NumAwait-1:0] known_now     [CondEntries];
+  logic        [   NumAwait-1:0] outcome_now   [CondEntries];
+  logic        [CondEntries-1:0] model_ready;
+  logic        [CondEntries-1:0] arm_hit;
+  logic                          port_transfer;
+
+  assign push = instr_cond_t'(push_instr);
+  assign alloc = push_valid && push_accept && push.opcode == OpCond;
+  assign port_transfer = iss_tvalid && iss_tready;
+
+  // Read the awaited outcomes at push
+  always_comb begin
+    logic [NumAwait-1:0] awaits;
+    awaits = awaited(push.code);
+    for (int a = 0; a < NumAwait; a++) begin
+      push_known[a]   = !awaits[a] || !otab_row[a].in_flight;
+      push_outcome[a] = awaits[a] && otab_row[a].outcome;
+    end
+  end
+
+  // Take commits and find the entries ready for the port
+  always_comb begin
+    arm_hit = '0;
+    for (int p = 0; p < NumPatches; p++) begin
+      if (arm_valid[p]) begin
+        arm_hit[arm_idx[p]] = 1'b1;
+      end
+    end
+    for (int e = 0; e < CondEntries; e++) begin
+      for (int a = 0; a < NumAwait; a++) begin
+        known_now[e][a]   = model_known[e][a];
+        outcome_now[e][a] = model_outcome[e][a];
+        if (!model_known[e][a] && commit_valid && commit_data.op_id == model_id[e][a]) begin
+          known_now[e][a]   = 1'b1;
+          outcome_now[e][a] = commit_data.outcome;
+        end
+      end
+      model_ready[e] = model_used[e] && model_armed[e] && (&known_now[e]) && !model_pauli[e] &&
+          condition_holds(model_code[e], outcome_now[e]);
+    end
+  end
+
+  // Step the entry models
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_used   <= '0;
+      model_armed  <= '0;
+      model_issued <= '0;
+    end else begin
+      for (int e = 0; e < CondEntries; e++) begin
+        if (alloc && push_idx == cond_idx_t'(e)) begin
+          model_used[e]    <= 1'b1;
+          model_armed[e]   <= 1'b0;
+          model_issued[e]  <= 1'b0;
+          model_pauli[e]   <= push.is_pauli;
+          model_code[e]    <= push.code;
+          model_id[e][0]   <= push.id0;
+          model_id[e][1]   <= push.id1;
+          model_known[e]   <= push_known;
+          model_outcome[e] <= push_outcome;
+        end else begin
+          model_known[e]   <= known_now[e];
+          model_outcome[e] <= outcome_now[e];
+          if (free_now[e]) begin
+            model_used[e] <= 1'b0;
+          end
+          if (arm_hit[e]) begin
+            model_armed[e] <= 1'b1;
+          end
+          if (port_transfer && beat_idx == cond_idx_t'(e)) begin
+            model_issued[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Count each entry's cycles with iss_tready high while it waits, and the
+  // older entries that waited at any time in that window
+  logic      [CondEntries-1:0] waiting;
+  logic      [CondEntries-1:0] waiting_q;
+  cond_vec_t                   ahead_set [CondEntries];
+  cond_vec_t                   ahead_now [CondEntries];
+  count_t                      rank      [CondEntries];
+  count_t                      age       [CondEntries];
+  count_t                      age_now   [CondEntries];
+
+  always_comb begin
+    for (int e = 0; e < CondEntries; e++) begin
+      cond_vec_t ahead;
+      for (int j = 0; j < CondEntries; j++) begin
+        ahead[j] = want_issue[j] && valid[j] && older[j][e];
+      end
+      waiting[e]   = model_ready[e] && !(beat_valid && beat_idx == cond_idx_t'(e));
+      ahead_now[e] = (waiting_q[e] ? ahead_set[e] : '0) | ahead;
+      rank[e]      = count_t'($countones(ahead_now[e]));
+      age_now[e]   = waiting_q[e] ? age[e] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      for (int e = 0; e < CondEntries; e++) begin
+        ahead_set[e] <= '0;
+        age[e]       <= '0;
+      end
+    end else begin
+      waiting_q <= waiting;
+      for (int e = 0; e < CondEntries; e++) begin
+        ahead_set[e] <= ahead_now[e];
+        age[e]       <= age_now[e] + count_t'(iss_tready);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < CondEntries; e++) begin : g_twin
+    // Wait for the port only when armed, decided, taken and not a Pauli
+    a_ready_as_specified :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        want_issue[e] == (model_ready[e] && !in_port[e]))
+    else
+      $error(
+          "ffwd: entry %0d waits for the port %b, expected %b",
+          e,
+          want_issue[e],
+          model_ready[e] && !in_port[e]
+      );
+
+    // Issue each pushed conditional at most once
+    a_issue_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_transfer && beat_idx == cond_idx_t'(e) |-> !model_issued[e])
+    else $error("ffwd: entry %0d issued twice", e);
+
+    // Present a waiting conditional within its rank in ready cycles
+    a_issue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting[e] |-> age_now[e] <= rank[e])
+    else
+      $error(
+          "ffwd: entry %0d waited %0d ready cycles behind %0d older entries", e, age_now[e], rank[e]
+      );
+  end
+
 endmodule
 
 bind lsc_ffwd lsc_ffwd_checker u_checker (
@@ -144,5 +338,12 @@ bind lsc_ffwd lsc_ffwd_checker u_checker (
     .want_issue   (want_issue),
     .issue_load   (port_load && |grant_issue),
     .issue_idx    (issue_idx),
-    .beat_idx     (beat_idx_q)
+    .beat_idx     (beat_idx_q),
+    .beat_valid   (beat_valid_q),
+    .push_instr   (cond.push_instr),
+    .otab_row     (otab.row),
+    .commit_valid (commit_bus.valid),
+    .commit_data  (commit_bus.data),
+    .in_port      (in_port_q),
+    .free_now     (free_now)
 );
