@@ -96,68 +96,141 @@ Cover points
 
 The table lists the cases that the tests must reach. Each test drives its
 cover points by construction, and the test and the reference model check the
-result. The coverage target does not yet collect these points, so the table is
-the record of which test reaches each one.
+result. Most points are also written as ``cover property`` statements in the
+bound checker of their unit, named in the last column, so that ``make
+coverage`` counts them among Verilator's user coverage points. A name with
+``[k]`` stands for one property per register kind, value or offset.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 40 20 40
 
    * - Cover point
      - Test
+     - Cover properties
    * - Every register read in reset, at its own offset and at the header's
      - ``regs_reset_values``, ``regs_header``
+     - ``lsc_regs_checker``: ``g_kind[k].c_reset_value_read``, a read of
+       each register kind before any write to it since reset
    * - Every read-write field written with four values and each byte strobe
        alone
      - ``regs_access``
+     - ``lsc_regs_checker``: ``g_kind[k].g_writable.g_strobe[b].c_strobe_alone``
+       for the byte strobes. The four values are not written.
    * - ``DEADLINE`` 0 to 63, ``LINK_TIMEOUT`` 0 to 19 and 255, distance 0 to
        15, base plus count at 1,024 and 1,025, each range also through strobes
      - ``regs_access``
+     - ``lsc_regs_checker``: ``g_deadline[k].c_deadline_value``,
+       ``g_link_timeout[k].c_link_timeout_value``,
+       ``g_distance[k].c_distance_value``, ``g_range_end[k].c_range_end``.
+       The ranges through strobes are not written.
    * - Every unlisted word address read and written
      - ``regs_access``
+     - ``lsc_regs_checker``: ``c_unlisted_read``, ``c_unlisted_write``, for
+       any unlisted address
    * - Refusal reasons 1 to 7, and each pair of reasons where the first one
        in the table must win
      - ``regs_push_refusal``
+     - ``lsc_regs_checker``: ``g_refusal[k].c_refusal_reason``. The pairs
+       are not written.
    * - Split naming its patches in either order
      - ``regs_push_refusal``
+     - ``lsc_regs_checker``: ``c_split_same_order``,
+       ``c_split_other_order``
    * - A push of a conditional 2 cycles before to 2 cycles after the commit
        of its ID, and of a measure reusing the ID up to the commit cycle
      - ``push_at_commit``
+     - ``lsc_ffwd_checker``: ``g_push_before[k].c_push_before_commit``,
+       ``c_push_after_commit``, ``c_push_two_after_commit``;
+       ``lsc_regs_checker``: ``g_measure_reuse[k].c_measure_before_commit``
    * - Interrupt causes late round, map conflict, queue, log overflow, decoder
        and sync, each raised by a real event
      - ``regs_irq``, ``regs_log``
+     - ``lsc_regs_checker``: ``g_cause[k].g_built.c_cause_raised``
    * - ``irq`` with each enable alone, and a clear without byte 0
      - ``regs_irq``
+     - ``lsc_regs_checker``: ``g_cause[k].g_built.c_irq_enable_alone``,
+       ``c_clear_without_byte0``
    * - A cause or counter cleared in the cycle of its event and up to 4
        cycles around it
      - ``regs_irq``, ``regs_counters``
+     - ``lsc_regs_checker``: ``c_cause_clear_with_event``,
+       ``c_counter_clear_with_event``, and for each offset
+       ``g_around[k].c_cause_clear_after_event``,
+       ``c_cause_clear_before_event``, ``c_counter_clear_after_event`` and
+       ``c_counter_clear_before_event``
    * - ``CNT_BEAT_TAG`` and ``CNT_DECODER_ERR`` at 65,535 and counting again
        after a clear
      - ``regs_counters``
+     - ``lsc_regs_checker``: ``g_saturate[k].c_counter_saturated``,
+       ``g_saturate[k].c_counter_after_saturation``
    * - Log full, overflow, read when empty, and a read in the cycle of a
        commit, 3 cycles before to 4 after, also into a full log
      - ``regs_log``
+     - ``lsc_regs_checker``: ``c_log_full``, ``c_log_overflow``,
+       ``c_log_read_empty``, ``c_log_read_with_commit``,
+       ``c_log_read_with_commit_full``,
+       ``g_log_read_before[k].c_log_read_before_commit``,
+       ``g_log_read_after[k].c_log_read_after_commit``
    * - Map swap deferred by a conflict, counted once, made at a later
        boundary
      - ``regs_irq``, ``map_swap``
+     - ``lsc_bmap_checker``: ``c_swap_deferred``, ``c_swap_deferred_again``,
+       ``c_swap_after_deferral``
    * - APB read and write set up in the cycle in which ``rst_n`` rises, and
        accesses held over a reset
      - ``reset_first_access``, ``reset_apb_held``
+     - ``lsc_regs_checker``: ``c_read_setup_as_reset_ends``,
+       ``c_write_setup_as_reset_ends``, ``c_access_held_over_reset``
    * - Reset of each instance alone during a mask frame and during an event
        frame, 1 to 12 cycles long, with lane beats and a record offered from
        inside reset and in the cycle in which it ends
      - ``reset_outputs``
+     - ``lsc_ingest_checker``: ``g_reset_length[k].c_reset_length``,
+       ``c_reset_in_event_frame``, ``c_beat_in_reset``,
+       ``c_beat_as_reset_ends``; ``lsc_commit_checker``:
+       ``c_record_in_reset``, ``c_record_as_reset_ends``. The reset during a
+       mask frame is not written.
    * - Reset of one instance for 1 to 40 cycles while the other runs a merge
        across it, and a start 6 rounds before the round number wraps
      - ``reset_mid_traffic``
+     - ``lsc_regs_checker``: ``c_start_before_wrap``. The reset under a
+       merge across instances is not written.
    * - Frame X turned to Y by S and by S dagger, then a byproduct X or Y
        committed after the gate
      - ``frame_s_gate``
+     - ``lsc_frame_checker``: ``c_s_turns_x_to_y``, ``c_byproduct_after_s``;
+       ``lsc_ffwd_checker``: ``c_issue_s``, ``c_issue_s_dagger``
    * - A conditional decided by a commit in mid-round, one behind a rotation,
        and one not taken that releases its patch
      - ``ffwd_arm_timing``
+     - ``lsc_ffwd_checker``: ``c_cond_decided_by_commit``,
+       ``c_cond_armed_after_transform_change``,
+       ``c_cond_not_taken_release``
    * - A final record of an earlier session, and a non-final one, before the
        record of the running session
      - ``session_stale_record``
+     - ``lsc_commit_checker``: ``c_stale_final_then_current``,
+       ``c_stale_other_then_current``
    * - A seam word missing in the third of five merge rounds
      - ``erasure_late_round``
+     - ``lsc_commit_checker``: ``g_erasure[k].c_erasure_third_of_five``
+
+The commit checker also covers ``c_commit_prompt``, a final record that
+finds its parity and end already in and commits at the next edge, so that
+the twin of the proof property of that name is seen to trigger.
+
+Some cover properties are looser than their point or are missing:
+
+* The field values, the ranges written through partial strobes, the refusal
+  pairs and the unlisted addresses one by one need the register map's own
+  tables in the checker and are left to the tests.
+* The feed-forward unit sees neither the phase nor the rotation, so a
+  conditional decided in mid-round counts at any phase, and one behind a
+  rotation counts as armed on a patch whose transform changed after its
+  push.
+* The frame sees S and S dagger as the same update, so the gate kind is
+  covered at the issue port.
+* The reset during a mask frame belongs to the scheduler checker, and the
+  reset under a merge across instances needs the link, which is not built in
+  this revision.

@@ -86,6 +86,23 @@ module lsc_bmap_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (rd_data & {(32 / NibbleW) {NibbleW'(1 << (NibbleW - 1))}}) == '0);
 
+  // Cover points of the test plan
+  logic conflict_q;
+
+  always_ff @(posedge clk) begin
+    conflict_q <= rst_n && conflict;
+  end
+
+  c_swap_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) conflict && !conflict_q);
+
+  c_swap_deferred_again :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      running && boundary && swap_pending && !copy && conflict);
+
+  c_swap_after_deferral :
+  cover property (@(posedge clk) disable iff (!rst_n) running && copy && conflict);
+
 endmodule
 
 bind lsc_bmap lsc_bmap_checker u_bmap_checker (

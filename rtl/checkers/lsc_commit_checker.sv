@@ -24,7 +24,10 @@ module lsc_commit_checker
     input logic                decoder_error,
     input logic                cor_tvalid,
     input logic                cor_tready,
-    input logic     [    31:0] cor_tdata
+    input logic     [    31:0] cor_tdata,
+    input logic                boundary,
+    input logic                era_valid    [NumCtx],
+    input entry_t              era_entry    [NumCtx]
 );
 
   localparam int unsigned RecordStages = 2;
@@ -316,6 +319,88 @@ module lsc_commit_checker
         prompt_id_q[RecordStages-1]
     );
 
+  // Cover points of the test plan
+  localparam int unsigned RoundCountW = 3;
+  localparam int unsigned ThirdRoundErasure = 4;
+  localparam int unsigned FiveRoundEnd = 6;
+
+  logic                              reset_q;
+  logic                              cor_stale;
+  logic                              cor_current;
+  entry_vec_t                        stale_final;
+  entry_vec_t                        stale_other;
+  entry_vec_t                        cor_hit;
+  logic       [     RoundCountW-1:0] rounds      [CommitEntries];
+  logic       [(1<<RoundCountW)-1:0] erased_at   [CommitEntries];
+
+  assign cor_stale   = cor_tvalid && cor_tready && cor_tdata[RecSessionLsb+:SessionW] != session;
+  assign cor_current = cor_tvalid && cor_tready && cor_tdata[RecSessionLsb+:SessionW] == session;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      cor_hit[e] = held[e] && live_id[e] == cor_id;
+    end
+  end
+
+  // Note records of an earlier session, and count the boundaries and the
+  // erasures of every entry since its allocation. The erasure of active round
+  // k is reported after boundary k + 1.
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+    if (!rst_n) begin
+      stale_final <= '0;
+      stale_other <= '0;
+    end else begin
+      for (int e = 0; e < CommitEntries; e++) begin
+        if (cor_stale && cor_hit[e]) begin
+          if (cor_tdata[RecFinalBit]) begin
+            stale_final[e] <= 1'b1;
+          end else begin
+            stale_other[e] <= 1'b1;
+          end
+        end
+        if (boundary && rounds[e] != '1) begin
+          rounds[e] <= rounds[e] + 1'b1;
+        end
+        for (int c = 0; c < NumCtx; c++) begin
+          if (era_valid[c] && era_entry[c] == entry_t'(e)) begin
+            erased_at[e][rounds[e]] <= 1'b1;
+          end
+        end
+      end
+      for (int k = 0; k < NumCtx; k++) begin
+        if (alloc_valid[k]) begin
+          stale_final[alloc_entry[k]] <= 1'b0;
+          stale_other[alloc_entry[k]] <= 1'b0;
+          rounds[alloc_entry[k]]      <= '0;
+          erased_at[alloc_entry[k]]   <= '0;
+        end
+      end
+    end
+  end
+
+  c_record_in_reset :
+  cover property (@(posedge clk) !rst_n && cor_tvalid);
+
+  c_record_as_reset_ends :
+  cover property (@(posedge clk) rst_n && reset_q && cor_tvalid);
+
+  c_stale_final_then_current :
+  cover property (@(posedge clk) disable iff (!rst_n) cor_current && (cor_hit & stale_final) != '0);
+
+  c_stale_other_then_current :
+  cover property (@(posedge clk) disable iff (!rst_n) cor_current && (cor_hit & stale_other) != '0);
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_erasure
+    c_erasure_third_of_five :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        end_valid[c] && rounds[end_entry[c]] == RoundCountW'(FiveRoundEnd)
+        && erased_at[end_entry[c]][ThirdRoundErasure]);
+  end
+
+  c_commit_prompt :
+  cover property (@(posedge clk) disable iff (!rst_n) prompt_q[RecordStages-1]);
+
 endmodule
 
 bind lsc_commit lsc_commit_checker u_commit_checker (
@@ -340,5 +425,8 @@ bind lsc_commit lsc_commit_checker u_commit_checker (
     .decoder_error(events.decoder_error),
     .cor_tvalid   (cor_tvalid),
     .cor_tready   (cor_tready),
-    .cor_tdata    (cor_tdata)
+    .cor_tdata    (cor_tdata),
+    .boundary     (cadence.boundary),
+    .era_valid    (parity_res.era_valid),
+    .era_entry    (parity_res.era_entry)
 );

@@ -30,7 +30,8 @@ module lsc_ffwd_checker
     input logic                        commit_valid,
     input commit_t                     commit_data,
     input logic      [CondEntries-1:0] in_port,
-    input logic      [CondEntries-1:0] free_now
+    input logic      [CondEntries-1:0] free_now,
+    input xform_t                      xform        [ NumPatches]
 );
 
   localparam int unsigned LevelW = CondW + 1;
@@ -315,6 +316,96 @@ module lsc_ffwd_checker
       );
   end
 
+  // Cover points of the test plan
+
+  // A conditional pushed from 2 cycles before to 2 cycles after the commit of
+  // an ID that it awaits. The commit edge ends the cycle before the broadcast.
+  localparam int unsigned PushHistory = 3;
+
+  logic   push_q   [PushHistory];
+  op_id_t push_id_q[PushHistory] [NumAwait];
+  logic   commit_q;
+  op_id_t commit_id_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+      for (int k = 0; k < PushHistory; k++) begin
+        push_q[k] <= 1'b0;
+      end
+    end else begin
+      commit_q  <= commit_valid;
+      push_q[0] <= alloc;
+      for (int k = 1; k < PushHistory; k++) begin
+        push_q[k] <= push_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    commit_id_q <= commit_data.op_id;
+    push_id_q[0][0] <= push.id0;
+    push_id_q[0][1] <= push.id1;
+    for (int k = 1; k < PushHistory; k++) begin
+      push_id_q[k] <= push_id_q[k-1];
+    end
+  end
+
+  for (genvar k = 0; k < PushHistory; k++) begin : g_push_before
+    c_push_before_commit :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        commit_valid && push_q[k]
+        && (push_id_q[k][0] == commit_data.op_id || push_id_q[k][1] == commit_data.op_id));
+  end
+
+  c_push_after_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && alloc && (push.id0 == commit_data.op_id || push.id1 == commit_data.op_id));
+
+  c_push_two_after_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_q && alloc && (push.id0 == commit_id_q || push.id1 == commit_id_q));
+
+  // Arming and deciding
+  logic   [CondEntries-1:0] decided_by_commit;
+  logic   [CondEntries-1:0] not_taken_release;
+  xform_t                   push_xform         [CondEntries];
+  logic   [ NumPatches-1:0] armed_after_change;
+
+  always_comb begin
+    for (int e = 0; e < CondEntries; e++) begin
+      decided_by_commit[e] = model_used[e] && model_armed[e] && !(&model_known[e])
+          && (&known_now[e]);
+      not_taken_release[e] = model_used[e] && (model_armed[e] || arm_hit[e]) && (&known_now[e])
+          && !model_pauli[e] && !condition_holds(model_code[e], outcome_now[e]);
+    end
+    for (int p = 0; p < NumPatches; p++) begin
+      armed_after_change[p] = arm_valid[p] && !model_pauli[arm_idx[p]]
+          && push_xform[arm_idx[p]] != xform[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      push_xform[push_idx] <= xform[push.patch_a];
+    end
+  end
+
+  c_cond_decided_by_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) decided_by_commit != '0);
+
+  c_cond_not_taken_release :
+  cover property (@(posedge clk) disable iff (!rst_n) not_taken_release != '0);
+
+  c_cond_armed_after_transform_change :
+  cover property (@(posedge clk) disable iff (!rst_n) armed_after_change != '0);
+
+  c_issue_s :
+  cover property (@(posedge clk) disable iff (!rst_n) port_transfer && iss_tdata[7:4] == GateS);
+
+  c_issue_s_dagger :
+  cover property (@(posedge clk) disable iff (!rst_n) port_transfer && iss_tdata[7:4] == GateSdg);
+
 endmodule
 
 bind lsc_ffwd lsc_ffwd_checker u_checker (
@@ -345,5 +436,6 @@ bind lsc_ffwd lsc_ffwd_checker u_checker (
     .commit_valid (commit_bus.valid),
     .commit_data  (commit_bus.data),
     .in_port      (in_port_q),
-    .free_now     (free_now)
+    .free_now     (free_now),
+    .xform        (frame.xform)
 );

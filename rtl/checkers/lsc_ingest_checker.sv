@@ -135,6 +135,39 @@ module lsc_ingest_checker
       ev_tlast
   ));
 
+  // Cover points of the test plan
+  localparam int unsigned ResetLengths = 12;
+  localparam int unsigned ResetCountW = $clog2(ResetLengths + 2);
+
+  logic                   reset_q;
+  logic                   ev_tvalid_q;
+  logic [ResetCountW-1:0] reset_cycles;
+
+  // Count the cycles of a reset, up to one past the longest length covered
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+    ev_tvalid_q <= rst_n && ev_tvalid;
+    if (rst_n) begin
+      reset_cycles <= '0;
+    end else if (reset_cycles != ResetCountW'(ResetLengths + 1)) begin
+      reset_cycles <= reset_cycles + 1'b1;
+    end
+  end
+
+  for (genvar n = 1; n <= ResetLengths; n++) begin : g_reset_length
+    c_reset_length :
+    cover property (@(posedge clk) rst_n && reset_q && reset_cycles == ResetCountW'(n));
+  end
+
+  c_reset_in_event_frame :
+  cover property (@(posedge clk) !rst_n && !reset_q && ev_tvalid_q);
+
+  c_beat_in_reset :
+  cover property (@(posedge clk) !rst_n && ro_tvalid != '0);
+
+  c_beat_as_reset_ends :
+  cover property (@(posedge clk) rst_n && reset_q && ro_tvalid != '0);
+
 endmodule
 
 bind lsc_ingest lsc_ingest_checker u_ingest_checker (
