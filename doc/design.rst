@@ -50,8 +50,9 @@ Units
      - Contents
    * - ``lsc_sched``
      - Cadence and bank pointer, instruction payload array with its free
-       list, per-patch index queues and head registers, push checks, per-patch
-       state machines, the phase-0 grant step, and the mask frame builder.
+       list, per-patch index queues with head and look-ahead registers, push
+       checks, per-patch state machines, the phase-0 grant step, and the mask
+       frame builder.
    * - ``lsc_ingest``
      - Four lane front ends, the three-bank round buffer, deadline and
        erasures, the event frame serializer and the lost-round rule.
@@ -68,7 +69,7 @@ Units
    * - ``lsc_frame``
      - X, Z and transform per patch, with the adjusted-update rule.
    * - ``lsc_ffwd``
-     - Sixteen conditionals, push-time capture with the commit bypass,
+     - Sixteen conditionals, push-time capture from the outcome table,
        arming, the age matrix and the issue port.
    * - ``lsc_regs``
      - APB slave, configuration, push pair, map window, outcome log,
@@ -363,13 +364,22 @@ taken is dropped in the same cycle, so its patch is released in the next. A
 decided, taken conditional is selected from the armed register in the next
 cycle, so its issue beat is valid from phase 2 when it arms in phase 0.
 
+Each patch queue keeps the instruction behind its head in a look-ahead
+register, so that it heads the queue in the cycle after the head leaves. The
+queue refills these registers from the payload array, one read per cycle for
+all patches in turn, and a read that lands on an empty queue is shown as its
+head in the cycle in which it arrives.
+
 Push
 ----
 
 A push reaches the scheduler in the APB access cycle of the ``INSTR_HI``
 write. The scheduler, the outcome table lookup and the feed-forward unit answer
 in the same cycle, and ``push_ok`` gives ``pslverr``. ``cond.push_accept`` and
-``otab.set_valid`` pulse in that cycle for an accepted push.
+``otab.set_valid`` pulse in that cycle for an accepted push. The outcome table
+takes a commit at the commit edge, a cycle ahead of ``commit_bus``, so a
+conditional pushed while ``commit_bus`` carries one of its IDs finds that
+outcome in the table.
 
 Round timing budget
 ===================
