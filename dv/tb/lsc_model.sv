@@ -44,8 +44,10 @@ package lsc_model_pkg;
     logic cor_tvalid;
     logic cor_tready;
     logic [31:0] cor_tdata;
-    logic east_tx_valid;
-    logic west_tx_valid;
+    logic link_tx_valid[NumLinks];
+    logic [31:0] link_tx_data[NumLinks];
+    logic link_rx_valid[NumLinks];
+    logic [31:0] link_rx_data[NumLinks];
   } port_sample_t;
 
   // What the stimulus may ask of a planned round
@@ -56,6 +58,7 @@ package lsc_model_pkg;
     logic [NumSlots-1:0] mask;
     logic [NumContexts-1:0] active;
     int parity_id[NumContexts];
+    bit partial[NumContexts];
     logic [NumSlots-1:0] context_mask[NumContexts];
   } round_plan_t;
 
@@ -70,10 +73,52 @@ package lsc_model_pkg;
   localparam int KindRotate = 4;
   localparam int KindWait = 5;
 
+  // Pairing steps, both roles
+  localparam int PairIdle = 0;
+  localparam int PairHeld = 1;
+  localparam int PairGoDecoded = 2;
+  localparam int PairGoSent = 3;
+  localparam int PairStarted = 4;
+  localparam int PairSplitGo = 5;
+  localparam int PairSplit = 6;
+
+  typedef struct {
+    int step;
+    int role;
+    int seq;
+    int patch;
+    int ctx;
+    int action;
+    bit epoch;
+    int length;
+    longint first;
+    longint split_round;
+    int merge_id;
+    int split_id;
+    int reports_taken;
+    bit settled[17];
+  } pairing_t;
+
+  typedef struct {
+    longint round;
+    bit epoch;
+    bit split;
+    bit partial;
+    int ctx;
+  } report_expect_t;
+
+  typedef struct {
+    logic [31:0] beat;
+    longint queued;
+  } control_expect_t;
+
   typedef struct {
     int seq;
     logic [63:0] word;
     int opcode;
+    int role;
+    int link;
+    int tag;
     int patch_a;
     int patch_b;
     int ctx;
@@ -96,6 +141,12 @@ package lsc_model_pkg;
     int basis;
     int hold;
     longint release_cycle;
+    bit cross_held;
+    longint cross_start;
+    int cross_length;
+    int cross_action;
+    int cross_ctx;
+    longint split_at;
   } patch_state_t;
 
   typedef struct {
@@ -103,6 +154,7 @@ package lsc_model_pkg;
     longint free_round;
     longint active_from;
     longint active_to;
+    bit pairing_hold;
   } context_state_t;
 
   typedef struct {
@@ -126,6 +178,11 @@ package lsc_model_pkg;
     bit final_in;
     longint final_cycle;
     bit commit_scheduled;
+    bit own_closed;
+    bit crossing;
+    int rounds_to_settle;
+    int rounds_settled;
+    bit remote;
   } op_t;
 
   typedef struct {
@@ -151,6 +208,9 @@ package lsc_model_pkg;
     logic [3:0] t0;
     bit decided;
     longint decide_cycle;
+    bit decide_exact;
+    longint record_cycle;
+    int burst_index;
     bit taken;
     bit issued;
     longint issue_cycle;
@@ -168,6 +228,8 @@ package lsc_model_pkg;
     logic [NumSlots-1:0] context_mask[NumContexts];
     logic [NumSlots-1:0] data;
     logic [NumWords-1:0] written;
+    longint seam_complete[NumContexts];
+    bit partial[NumContexts];
     logic [NumWords-1:0] erased;
     bit lost;
     bit skipped;
@@ -208,10 +270,6 @@ package lsc_model_pkg;
     bit allow_lost = 1'b0;
     bit verbose = 1'b0;
 
-    // Issue latency counted from arming is an error only where a test asks
-    // for it, and is counted everywhere
-    bit check_arm_latency = 1'b0;
-    int arm_latency_misses;
     longint cycle;
 
     // Reset
@@ -226,6 +284,8 @@ package lsc_model_pkg;
     int deadline_active;
     longint deadline_write_cycle;
     int link_timeout;
+    int link_timeout_active;
+    longint link_timeout_write_cycle;
     int patch_base_shadow[NumPatches];
     int patch_count_shadow[NumPatches];
     int patch_dist_shadow[NumPatches];
@@ -256,12 +316,34 @@ package lsc_model_pkg;
     int refuse_reason;
     longint refuse_changed;
     bit log_overflow;
+    bit link_count_loose;
+
+    // Links
+    longint hello_cycle;
+    bit link_epoch[NumLinks][NumLinkTags];
+    bit ready_valid[NumLinks][NumLinkTags];
+    int ready_distance[NumLinks][NumLinkTags];
+    longint ready_cycle[NumLinks][NumLinkTags];
+    bit last_epoch_valid[NumLinks][NumLinkTags];
+    bit last_epoch[NumLinks][NumLinkTags];
+    pairing_t pairings[NumLinks][NumLinkTags];
+    control_expect_t control_expect[NumLinks][$];
+    report_expect_t report_expect[NumLinks][NumLinkTags][$];
+    bit rx_held_valid[NumLinks];
+    logic [31:0] rx_held_data[NumLinks];
+    int link_beats_seen[NumLinks];
+    int reports_checked;
+    int controls_checked;
+    int worst_report_latency;
+    int report_latency_samples;
 
     // Cadence
     bit started;
     bit armed_sync;
     longint armed_cycle;
     longint phase0_cycle;
+    int free_entries;
+    bit context_taken[NumContexts];
     int start_round;
     int session;
     longint round_index;
@@ -278,6 +360,7 @@ package lsc_model_pkg;
     int open_merge_b[NumPatches];
     int open_merge_context[NumPatches];
     bit open_merge[NumPatches];
+    bit open_merge_cross[NumPatches];
 
     // Commit
     op_t ops[int];
@@ -300,12 +383,16 @@ package lsc_model_pkg;
     longint frame_uncertain_until;
     longint issue_valid_since;
     bit issue_valid_seen;
+    longint issue_idle_cycle;
+    logic [31:0] issue_first_data;
     int worst_commit_latency;
     int worst_arm_latency;
     int commit_latency_samples;
     int arm_latency_samples;
-    longint issue_busy[$];
+    int inexact_issues;
     int issues_seen;
+    int target_latency[$];
+    int target_burst[$];
 
     // Rounds and streams
     round_t rounds[longint];
@@ -381,6 +468,8 @@ package lsc_model_pkg;
       deadline_active = 48;
       deadline_write_cycle = -100;
       link_timeout = 16;
+      link_timeout_active = 16;
+      link_timeout_write_cycle = -100;
       for (int p = 0; p < NumPatches; p++) begin
         patch_base_shadow[p] = 0;
         patch_count_shadow[p] = 0;
@@ -401,9 +490,16 @@ package lsc_model_pkg;
             merge_action: ActIdle,
             basis: 0,
             hold: -1,
-            release_cycle: Never
+            release_cycle: Never,
+            cross_held: 1'b0,
+            cross_start: Never,
+            cross_length: 0,
+            cross_action: ActIdle,
+            cross_ctx: 0,
+            split_at: Never
         };
         open_merge[p] = 1'b0;
+        open_merge_cross[p] = 1'b0;
         frame[p] = PauliI;
         xform[p] = XformIdentity;
       end
@@ -417,7 +513,13 @@ package lsc_model_pkg;
       end
       for (int c = 0; c < NumContexts; c++) begin
         context_slots[c] = '0;
-        contexts[c] = '{merge_open: 1'b0, free_round: -1, active_from: Never, active_to: -1};
+        contexts[c] = '{
+            merge_open: 1'b0,
+            free_round: -1,
+            active_from: Never,
+            active_to: -1,
+            pairing_hold: 1'b0
+        };
       end
       swap_pending = 1'b0;
       swap_conflict = 1'b0;
@@ -435,6 +537,18 @@ package lsc_model_pkg;
       refuse_reason = 0;
       refuse_changed = cycle;
       log_overflow = 1'b0;
+      link_count_loose = 1'b0;
+      hello_cycle = Never;
+      for (int l = 0; l < NumLinks; l++) begin
+        clear_link(l);
+        control_expect[l].delete();
+        rx_held_valid[l] = 1'b0;
+        for (int t = 0; t < NumLinkTags; t++) begin
+          pairings[l][t] = idle_pairing();
+          report_expect[l][t].delete();
+        end
+      end
+      issue_idle_cycle = cycle;
       started = 1'b0;
       armed_sync = 1'b0;
       phase0_cycle = Never;
@@ -501,6 +615,7 @@ package lsc_model_pkg;
       if (in_reset) begin
         in_reset = 1'b0;
         reset_release = cycle;
+        hello_cycle = cycle + 1;
         check_quiet_outputs(sample, "in the first cycle after reset");
         return;
       end
@@ -531,12 +646,15 @@ package lsc_model_pkg;
       observe_mask(sample);
       observe_events(sample);
       observe_issue(sample);
+      observe_link_tx(sample);
       check_irq(sample);
 
       // Updates at the end of the cycle
       run_commit_jobs();
       step_conditionals();
       apb_write(sample);
+      for (int l = 0; l < NumLinks; l++) if (rx_held_valid[l]) receive(l, rx_held_data[l]);
+      settle_timeouts();
       if (running && phase == 0) boundary();
       if (running && phase == 1) check_skip();
       if (running && phase == 47) check_mask_late();
@@ -546,6 +664,10 @@ package lsc_model_pkg;
       take_beats(sample);
       take_record(sample);
       take_round_sync(sample);
+      for (int l = 0; l < NumLinks; l++) begin
+        rx_held_valid[l] = sample.link_rx_valid[l] === 1'b1;
+        rx_held_data[l]  = sample.link_rx_data[l];
+      end
 
       // Forget instructions that left the queues
       foreach (retired[i]) begin
@@ -553,6 +675,401 @@ package lsc_model_pkg;
         if (conds.exists(retired[i])) conds.delete(retired[i]);
       end
       retired.delete();
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Neighbor links
+    //------------------------------------------------------------------------
+
+    function pairing_t idle_pairing();
+      pairing_t pairing;
+      pairing.step = PairIdle;
+      pairing.role = RoleLocal;
+      pairing.seq = -1;
+      pairing.patch = 0;
+      pairing.ctx = 0;
+      pairing.action = ActIdle;
+      pairing.epoch = 1'b0;
+      pairing.length = 0;
+      pairing.first = Never;
+      pairing.split_round = Never;
+      pairing.merge_id = -1;
+      pairing.split_id = -1;
+      pairing.reports_taken = 0;
+      foreach (pairing.settled[i]) pairing.settled[i] = 1'b0;
+      return pairing;
+    endfunction
+
+    function void clear_link(int l);
+      for (int t = 0; t < NumLinkTags; t++) begin
+        link_epoch[l][t] = 1'b0;
+        ready_valid[l][t] = 1'b0;
+        ready_distance[l][t] = 0;
+        ready_cycle[l][t] = Never;
+        last_epoch_valid[l][t] = 1'b0;
+        last_epoch[l][t] = 1'b0;
+      end
+    endfunction
+
+    function string link_name(int l);
+      return l == LinkEast ? "east" : "west";
+    endfunction
+
+    function longint round_start(longint index);
+      return phase0_cycle + index * RoundCycles;
+    endfunction
+
+    // Edge that closes the read-out of a round
+    function longint close_cycle_of(longint index);
+      return round_start(index + 1) + deadline_active + 3;
+    endfunction
+
+    function void link_error(int l, string why);
+      trace($sformatf("link error on the %s link: %s", link_name(l), why));
+      count(CntLinkErr);
+      raise(IrqLink);
+    endfunction
+
+    function void send_control(int l, int kind, int tag, bit epoch, int value);
+      control_expect_t expected;
+      expected.beat   = link_control(kind, tag, epoch, value);
+      expected.queued = cycle;
+      control_expect[l].push_back(expected);
+      trace($sformatf("%s link control beat %08h due", link_name(l), expected.beat));
+    endfunction
+
+    // Transmit side: HELLO after reset, then only the beats that are due
+    function void observe_link_tx(input port_sample_t sample);
+      for (int l = 0; l < NumLinks; l++) begin
+        if (cycle == hello_cycle) begin
+          if (sample.link_tx_valid[l] !== 1'b1 || sample.link_tx_data[l] !== HelloBeat)
+            report($sformatf(
+                   "%s link sends valid %b data %08h in the second cycle after reset, expected HELLO %08h",
+                   link_name(
+                       l
+                   ),
+                   sample.link_tx_valid[l],
+                   sample.link_tx_data[l],
+                   HelloBeat
+                   ));
+        end else if (sample.link_tx_valid[l] === 1'b1) begin
+          link_beats_seen[l]++;
+          if ($isunknown(sample.link_tx_data[l]))
+            report($sformatf("%s link sends %08h", link_name(l), sample.link_tx_data[l]));
+          else if (sample.link_tx_data[l][31]) check_control_tx(l, sample.link_tx_data[l]);
+          else check_report_tx(l, sample.link_tx_data[l]);
+        end
+
+        // Control beats queued at phase 0 reach the neighbor by the end of phase 9
+        while (control_expect[l].size() > 0 && cycle > control_expect[l][0].queued + 8) begin
+          report($sformatf(
+                 "%s link control beat %08h, due from the decision in cycle %0d, not sent by phase 8",
+                 link_name(
+                     l
+                 ),
+                 control_expect[l][0].beat,
+                 control_expect[l][0].queued
+                 ));
+          void'(control_expect[l].pop_front());
+        end
+
+        for (int t = 0; t < NumLinkTags; t++)
+        while (report_expect[l][t].size() > 0 && cycle > report_latest(
+            l, t
+        )) begin
+          report($sformatf(
+                 "%s link report of tag %0d for round %0d not sent by cycle %0d",
+                 link_name(
+                     l
+                 ),
+                 t,
+                 round_number(
+                     report_expect[l][t][0].round
+                 ),
+                 report_latest(
+                     l, t
+                 )
+                 ));
+          finish_report(l, t, report_expect[l][t].pop_front());
+        end
+      end
+    endfunction
+
+    function void check_control_tx(int l, logic [31:0] beat);
+      int found;
+      string due;
+      found = -1;
+      due   = "";
+      for (int i = 0; i < control_expect[l].size(); i++) begin
+        due = {due, $sformatf(" %08h", control_expect[l][i].beat)};
+        if (found < 0 && control_expect[l][i].queued == control_expect[l][0].queued
+            && control_expect[l][i].beat == beat)
+          found = i;
+      end
+      if (found < 0) begin
+        report(
+            $sformatf(
+            "%s link sends control beat %08h, due:%s", link_name(l), beat, due == "" ? " none" : due
+            ));
+        return;
+      end
+      trace($sformatf("%s link control beat %08h sent", link_name(l), beat));
+      controls_checked++;
+      control_expect[l].delete(found);
+    endfunction
+
+    // Latest cycle in which the next report of a tag may show on the link
+    function longint report_latest(int l, int t);
+      report_expect_t expected;
+      longint latest;
+      expected = report_expect[l][t][0];
+      latest   = close_cycle_of(expected.round) + 2;
+      if (expected.partial && rounds.exists(
+              expected.round
+          ) && rounds[expected.round].seam_complete[expected.ctx] + 6 < latest)
+        latest = rounds[expected.round].seam_complete[expected.ctx] + 6;
+      return latest;
+    endfunction
+
+    function void check_report_tx(int l, logic [31:0] beat);
+      if (beat[30:24] != 0)
+        report($sformatf("%s link report beat %08h has bits 30:24 set", link_name(l), beat));
+      for (int t = 0; t < NumLinkTags; t++) begin
+        logic [5:0] field;
+        report_expect_t expected;
+        field = beat[6*t+:6];
+        if (!field[0]) continue;
+        if (report_expect[l][t].size() == 0) begin
+          report($sformatf(
+                 "%s link report beat %08h carries a report of tag %0d, none is due",
+                 link_name(
+                     l
+                 ),
+                 beat,
+                 t
+                 ));
+          continue;
+        end
+        expected = report_expect[l][t].pop_front();
+        check_report(l, t, expected, field);
+        finish_report(l, t, expected);
+      end
+    endfunction
+
+    function void check_report(int l, int t, report_expect_t expected, logic [5:0] field);
+      longint m, complete;
+      bit erased, parity;
+      logic [5:0] want;
+      logic [NumWords-1:0] words;
+      m = expected.round;
+      if (!rounds.exists(m)) begin
+        report($sformatf("%s link report of tag %0d for a round no longer kept", link_name(l), t));
+        return;
+      end
+      words = slot_words(rounds[m].context_mask[expected.ctx]);
+      complete = rounds[m].seam_complete[expected.ctx];
+      if (cycle < close_cycle_of(m) + 2 && (complete == Never || cycle < complete + 2))
+        report($sformatf(
+               "%s link report of tag %0d for round %0d sent in cycle %0d, before its seam words were in",
+               link_name(
+                   l
+               ),
+               t,
+               round_number(
+                   m
+               ),
+               cycle
+               ));
+      erased = cycle >= close_cycle_of(m) + 2 && (rounds[m].erased & words) != 0;
+      parity = ^(rounds[m].data & rounds[m].context_mask[expected.ctx]);
+      want = link_report(
+          expected.epoch,
+          expected.split,
+          expected.partial,
+          expected.partial ? parity : field[4],
+          erased
+      );
+      if (field !== want)
+        report($sformatf(
+               "%s link report of tag %0d for round %0d is %b, expected %b (erased parity partial split epoch valid)",
+               link_name(
+                   l
+               ),
+               t,
+               round_number(
+                   m
+               ),
+               field,
+               want
+               ));
+      reports_checked++;
+
+      // Edges from the last seam beat to the decode at the owner
+      if (expected.partial && complete != Never && !erased) begin
+        report_latency_samples++;
+        if (int'(cycle + 1 - complete) > worst_report_latency)
+          worst_report_latency = int'(cycle + 1 - complete);
+      end
+    endfunction
+
+    // The split report ends the partner's pairing
+    function void finish_report(int l, int t, report_expect_t expected);
+      if (!expected.split) return;
+      if (pairings[l][t].role == RolePartner) begin
+        contexts[pairings[l][t].ctx].pairing_hold = 1'b0;
+        pairings[l][t] = idle_pairing();
+      end
+    endfunction
+
+    // Receive side, one cycle after the beat was on the wire
+    function void receive(int l, logic [31:0] beat);
+      int kind, tag, value;
+      bit epoch;
+      if (hello_cycle == Never || cycle <= hello_cycle + 16) begin
+        if (beat == HelloBeat) take_hello(l);
+        return;
+      end
+      if ($isunknown(beat)) begin
+        link_error(l, "unknown bits");
+        return;
+      end
+      if (!beat[31]) begin
+        if (beat[30:24] != 0) begin
+          link_error(l, "report beat with bits 30:24 set");
+          return;
+        end
+        for (int t = 0; t < NumLinkTags; t++) if (beat[6*t]) owner_report(l, t, beat[6*t+:6]);
+        return;
+      end
+
+      kind  = int'(beat[30:28]);
+      tag   = int'(beat[27:26]);
+      epoch = beat[25];
+      value = int'(beat[3:0]);
+      if (beat[24:4] != 0 || kind > LinkHello || (kind == LinkHello && beat[27:0] != 0)
+          || (kind == LinkSplitGo && value != 0)) begin
+        link_error(l, $sformatf("malformed control beat %08h", beat));
+        return;
+      end
+      case (kind)
+        LinkReady: begin
+          if (pairings[l][tag].role == RolePartner && pairings[l][tag].step != PairIdle)
+            link_error(l, "READY while partnering on the tag");
+          else if (epoch == link_epoch[l][tag]) begin
+            if (!ready_valid[l][tag]) ready_cycle[l][tag] = cycle;
+            ready_valid[l][tag] = 1'b1;
+            ready_distance[l][tag] = value;
+          end
+        end
+        LinkGo: begin
+          if (pairings[l][tag].role != RolePartner || pairings[l][tag].step != PairHeld
+              || epoch != link_epoch[l][tag])
+            link_error(l, "GO with no held partner");
+          else begin
+            pairings[l][tag].step   = PairGoDecoded;
+            pairings[l][tag].epoch  = epoch;
+            pairings[l][tag].length = value;
+            link_epoch[l][tag] ^= 1'b1;
+            trace($sformatf("GO of tag %0d decoded, merge length %0d", tag, value));
+          end
+        end
+        LinkSplitGo: begin
+          if (pairings[l][tag].role != RolePartner || pairings[l][tag].step != PairStarted
+              || epoch != pairings[l][tag].epoch)
+            link_error(l, "SPLIT-GO with no started partner merge");
+          else pairings[l][tag].step = PairSplitGo;
+        end
+        default: take_hello(l);
+      endcase
+    endfunction
+
+    function void take_hello(int l);
+      bit busy;
+      busy = 1'b0;
+      for (int t = 0; t < NumLinkTags; t++) if (pairings[l][t].step != PairIdle) busy = 1'b1;
+      clear_link(l);
+      control_expect[l].delete();
+      trace($sformatf("HELLO on the %s link", link_name(l)));
+      // The cancel and break rules are not modelled, so a test that reaches
+      // them fails here rather than pass unchecked
+      if (busy)
+        report(
+            $sformatf(
+            "HELLO on the %s link during a pairing, which the model does not follow", link_name(l)
+            ));
+    endfunction
+
+    function void owner_report(int l, int t, logic [5:0] field);
+      int k;
+      longint m;
+      pairing_t pairing;
+      pairing = pairings[l][t];
+      if (pairing.role != RoleOwner || pairing.step == PairIdle || field[1] != pairing.epoch) begin
+        if (last_epoch_valid[l][t] && field[1] == last_epoch[l][t]) return;
+        link_error(l, $sformatf("report of tag %0d with no pairing", t));
+        return;
+      end
+      k = pairing.reports_taken;
+      m = k < pairing.length ? pairing.first + k : pairing.split_round;
+      if (k > pairing.length || m == Never || round_start(m) > cycle) begin
+        link_error(l, $sformatf("report of tag %0d before its round", t));
+        return;
+      end
+      if (field[2] != (k == pairing.length) || field[3] != (k == 0 || k == pairing.length)) begin
+        link_error(l, $sformatf("report of tag %0d with split or partial wrong", t));
+        return;
+      end
+      pairings[l][t].reports_taken++;
+      if (pairing.settled[k]) begin
+        note($sformatf("report %0d of tag %0d came after its round was settled", k, t));
+        link_count_loose = 1'b1;
+        return;
+      end
+      owner_settle(l, t, k, 1'b1, field[4], field[5]);
+    endfunction
+
+    function void owner_settle(int l, int t, int k, bit has_report, bit parity, bit erased);
+      int id;
+      id = k < pairings[l][t].length ? pairings[l][t].merge_id : pairings[l][t].split_id;
+      pairings[l][t].settled[k] = 1'b1;
+      if (!ops.exists(id)) begin
+        report($sformatf("round %0d of tag %0d settles for ID %0d, which has no entry", k, t, id));
+        return;
+      end
+      if (!has_report) begin
+        trace($sformatf("round %0d of tag %0d settled erased at its timeout", k, t));
+        ops[id].unreliable = 1'b1;
+        raise(IrqLink);
+        link_count_loose = 1'b1;
+      end else begin
+        trace($sformatf("round %0d of tag %0d settled, parity %0d erased %0d", k, t, parity, erased
+              ));
+        if (erased) ops[id].unreliable = 1'b1;
+        if (k == 0 || k == pairings[l][t].length) ops[id].remote = parity;
+      end
+      ops[id].rounds_settled++;
+      maybe_close(id);
+      if (k == pairings[l][t].length) begin
+        last_epoch_valid[l][t] = 1'b1;
+        last_epoch[l][t] = pairings[l][t].epoch;
+        contexts[pairings[l][t].ctx].pairing_hold = 1'b0;
+        pairings[l][t] = idle_pairing();
+      end
+    endfunction
+
+    function void settle_timeouts();
+      if (!running) return;
+      for (int l = 0; l < NumLinks; l++)
+      for (int t = 0; t < NumLinkTags; t++) begin
+        if (pairings[l][t].role != RoleOwner || pairings[l][t].step < PairStarted) continue;
+        for (int k = 0; k <= pairings[l][t].length; k++) begin
+          longint m;
+          if (pairings[l][t].role != RoleOwner || pairings[l][t].settled[k]) continue;
+          m = k < pairings[l][t].length ? pairings[l][t].first + k : pairings[l][t].split_round;
+          if (m != Never && cycle >= close_cycle_of(m) + link_timeout_active)
+            owner_settle(l, t, k, 1'b0, 1'b0, 1'b1);
+        end
+      end
     endfunction
 
     //------------------------------------------------------------------------
@@ -567,7 +1084,7 @@ package lsc_model_pkg;
       if (sample.mask_tvalid !== 1'b0) report($sformatf("mask_tvalid is high %s", when));
       if (sample.iss_tvalid !== 1'b0) report($sformatf("iss_tvalid is high %s", when));
       if (sample.ev_tvalid !== 1'b0) report($sformatf("ev_tvalid is high %s", when));
-      if (sample.east_tx_valid !== 1'b0 || sample.west_tx_valid !== 1'b0)
+      if (sample.link_tx_valid[LinkEast] !== 1'b0 || sample.link_tx_valid[LinkWest] !== 1'b0)
         report($sformatf("a link tx_valid is high %s", when));
       if (sample.pslverr !== 1'b0) report($sformatf("pslverr is high %s", when));
       if (sample.irq !== 1'b0) report($sformatf("irq is high %s", when));
@@ -579,10 +1096,17 @@ package lsc_model_pkg;
       if (sample.cor_tready !== 1'b1) report("cor_tready is low outside reset");
       if (sample.psel === 1'b1 && sample.penable === 1'b1 && sample.pready !== 1'b1)
         report("APB access took a wait state");
-      if ($isunknown({sample.mask_tvalid, sample.iss_tvalid, sample.ev_tvalid, sample.irq}))
+      if ($isunknown(
+              {
+                sample.mask_tvalid,
+                sample.iss_tvalid,
+                sample.ev_tvalid,
+                sample.irq,
+                sample.link_tx_valid[LinkEast],
+                sample.link_tx_valid[LinkWest]
+              }
+          ))
         report("a valid output or irq is unknown");
-      if (sample.east_tx_valid !== 1'b0 || sample.west_tx_valid !== 1'b0)
-        report("a link tx_valid is high although the link is not built");
     endfunction
 
     //------------------------------------------------------------------------
@@ -671,7 +1195,8 @@ package lsc_model_pkg;
       end else if (a >= RegCntMaskLate && a <= RegCntLinkErr) begin
         int which;
         which = int'((a - RegCntMaskLate) >> 2);
-        if (cycle - counter_changed[which] > 4)
+        // Late reports and timeouts may or may not count as link errors
+        if (cycle - counter_changed[which] > 4 && !(which == CntLinkErr && link_count_loose))
           compare_read(counter_name(which), sample.prdata, 32'(counters[which]), '1);
       end else if (a >= RegOutcome && a < RegOutcome + 12'h400) begin
         int id;
@@ -811,7 +1336,11 @@ package lsc_model_pkg;
       end else if (a == RegLinkTimeout) begin
         value = with_strobes(32'(link_timeout), sample.pwdata, sample.pstrb);
         if (value[7:0] < 8) error = 1'b1;
-        else link_timeout = int'(value[7:0]);
+        else begin
+          link_timeout = int'(value[7:0]);
+          link_timeout_write_cycle = cycle;
+          if (!running) link_timeout_active = link_timeout;
+        end
       end else if (a == RegInstrLo) begin
         instr_lo = with_strobes(instr_lo, sample.pwdata, sample.pstrb);
       end else if (a == RegInstrHi) begin
@@ -916,6 +1445,10 @@ package lsc_model_pkg;
       end
       r.data = '0;
       r.written = '0;
+      for (int c = 0; c < NumContexts; c++) begin
+        r.seam_complete[c] = Never;
+        r.partial[c] = 1'b0;
+      end
       r.erased = '0;
       r.lost = 1'b0;
       r.skipped = 1'b0;
@@ -975,34 +1508,38 @@ package lsc_model_pkg;
 
     function int push_check(logic [63:0] word);
       int opcode, a, b, target, role;
+      bit two_patch, crossing;
       opcode = int'(word[63:60]);
       a = int'(word[59:57]);
       b = int'(word[56:54]);
       target = int'(word[43:41]);
       role = int'(word[38:37]);
+      two_patch = opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit;
+      crossing = two_patch && role != RoleLocal;
 
-      // Bad field
+      // Bad field. A cross-instance merge or split names patch A only.
       if (opcode > OpCond) return RefuseBadField;
-      if (opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit) begin
+      if (two_patch && !crossing) begin
         if (a == b) return RefuseBadField;
         if (target != a && target != b) return RefuseBadField;
       end
+      if (crossing && target != a) return RefuseBadField;
       if (opcode == OpMeasure && target != a) return RefuseBadField;
       if (opcode == OpIdle && word[15:0] == 0) return RefuseBadField;
       if (opcode == OpCond && !word[32] && word[31:28] == 0) return RefuseBadField;
       if (opcode == OpCond && word[35:33] == 3'd7) return RefuseBadField;
 
-      // Not built
-      if ((opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit) && role != 0)
-        return RefuseNotBuilt;
+      // Role 3 is the only role left unbuilt
+      if (two_patch && role == 3) return RefuseNotBuilt;
 
       // Sequence
       if (opcode == OpMergeZz || opcode == OpMergeXx) begin
-        if (open_merge[a] || open_merge[b]) return RefuseSequence;
+        if (open_merge[a] || (!crossing && open_merge[b])) return RefuseSequence;
       end else if (opcode == OpSplit) begin
         if (!open_merge[a]) return RefuseSequence;
         if (open_merge_context[a] != int'(word[53:52])) return RefuseSequence;
-        if (!((open_merge_a[a] == a && open_merge_b[a] == b)
+        if (crossing != open_merge_cross[a]) return RefuseSequence;
+        if (!crossing && !((open_merge_a[a] == a && open_merge_b[a] == b)
               || (open_merge_a[a] == b && open_merge_b[a] == a)))
           return RefuseSequence;
       end else if (open_merge[a]) return RefuseSequence;
@@ -1010,8 +1547,7 @@ package lsc_model_pkg;
       // Resources
       if (queued_instructions() >= QueueDepth) return RefuseQueueFull;
       if (opcode == OpCond && pending_conditionals() >= NumConds) return RefuseCondsFull;
-      if (opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit
-          || opcode == OpMeasure) begin
+      if ((two_patch && role != RolePartner) || opcode == OpMeasure) begin
         int id;
         id = int'(word[51:44]);
         if (otab_in_flight[id] || commit_cycle_of[id] == cycle) return RefuseIdBusy;
@@ -1047,8 +1583,11 @@ package lsc_model_pkg;
       instr.seq = next_seq++;
       instr.word = word;
       instr.opcode = int'(word[63:60]);
+      instr.role = instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit} ? int'(word[38:37]) : 0;
+      instr.link = int'(word[36]);
+      instr.tag = int'(word[35:34]);
       instr.patch_a = int'(word[59:57]);
-      instr.patch_b = int'(word[56:54]);
+      instr.patch_b = instr.role == RoleLocal ? int'(word[56:54]) : instr.patch_a;
       instr.ctx = int'(word[53:52]);
       instr.id = int'(word[51:44]);
       instr.target = int'(word[43:41]);
@@ -1078,6 +1617,7 @@ package lsc_model_pkg;
           open_merge_a[instr.patch_b] = instr.patch_a;
           open_merge_b[instr.patch_b] = instr.patch_b;
           open_merge_context[instr.patch_b] = instr.ctx;
+          open_merge_cross[instr.patch_a] = instr.role != RoleLocal;
         end
         OpSplit: begin
           open_merge[instr.patch_a] = 1'b0;
@@ -1085,7 +1625,8 @@ package lsc_model_pkg;
         end
         default: ;
       endcase
-      if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit, OpMeasure}) begin
+      if (instr.opcode == OpMeasure || (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit}
+                                         && instr.role != RolePartner)) begin
         otab_in_flight[instr.id] = 1'b1;
         otab_committed[instr.id] = 1'b0;
         otab_changed[instr.id]   = cycle;
@@ -1093,7 +1634,7 @@ package lsc_model_pkg;
       if (instr.opcode == OpCond) add_conditional(instr);
 
       patch_queue[instr.patch_a].push_back(instr.seq);
-      if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit})
+      if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit} && instr.role == RoleLocal)
         patch_queue[instr.patch_b].push_back(instr.seq);
       return 1'b1;
     endfunction
@@ -1134,6 +1675,9 @@ package lsc_model_pkg;
       c.t0 = XformIdentity;
       c.decided = 1'b0;
       c.decide_cycle = Never;
+      c.decide_exact = 1'b1;
+      c.record_cycle = -1;
+      c.burst_index = 0;
       c.taken = 1'b0;
       c.issued = 1'b0;
       c.issue_cycle = Never;
@@ -1243,7 +1787,19 @@ package lsc_model_pkg;
     endfunction
 
     function bit context_open(int c);
-      return contexts[c].merge_open || round_index < contexts[c].free_round;
+      return contexts[c].merge_open || contexts[c].pairing_hold || round_index < contexts[c].free_round;
+    endfunction
+
+    // An older queued instruction names the context, optionally only a cross-instance one
+    function bit older_names_context(int seq, int c, bit cross_only);
+      foreach (instrs[s]) begin
+        if (s >= seq) break;
+        if (was_retired(s) || conds.exists(s)) continue;
+        if (!(instrs[s].opcode inside {OpMergeZz, OpMergeXx, OpSplit, OpMeasure})) continue;
+        if (cross_only && instrs[s].role == RoleLocal) continue;
+        if (instrs[s].ctx == c) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function void boundary();
@@ -1253,6 +1809,7 @@ package lsc_model_pkg;
 
       // Shadowed configuration
       if (deadline_write_cycle < cycle - 1) deadline_active = deadline_shadow;
+      if (link_timeout_write_cycle < cycle - 1) link_timeout_active = link_timeout;
       if (patch_table_pending && patch_write_cycle < cycle - 1) begin
         if (mask_busy_now()) note("patch table held back one round by a mask frame in flight");
         else apply_patch_table();
@@ -1317,6 +1874,7 @@ package lsc_model_pkg;
       if (!patch_enable[p]) return 1'b0;
       if (patches[p].hold >= 0) return 1'b0;
       if (patches[p].merged) return 1'b0;
+      if (patches[p].cross_held || patches[p].cross_start != Never) return 1'b0;
       return patches[p].last <= k;
     endfunction
 
@@ -1325,7 +1883,7 @@ package lsc_model_pkg;
       instr = instrs[seq];
       if (patch_queue[instr.patch_a].size() == 0 || patch_queue[instr.patch_a][0] != seq)
         return 1'b0;
-      if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit})
+      if (instr.opcode inside {OpMergeZz, OpMergeXx, OpSplit} && instr.role == RoleLocal)
         if (patch_queue[instr.patch_b].size() == 0 || patch_queue[instr.patch_b][0] != seq)
           return 1'b0;
       return 1'b1;
@@ -1337,6 +1895,7 @@ package lsc_model_pkg;
       if (conds.exists(seq)) return 1'b0;
       if (instr.eligible_round > k) return 1'b0;
       if (!heads_all(seq)) return 1'b0;
+      if (instr.role != RoleLocal) return cross_requests(instr, k);
       case (instr.opcode)
         OpMergeZz, OpMergeXx: return patch_free(instr.patch_a, k) && patch_free(instr.patch_b, k);
         OpSplit: begin
@@ -1353,16 +1912,36 @@ package lsc_model_pkg;
       endcase
     endfunction
 
+    function bit cross_requests(instr_t instr, longint k);
+      pairing_t pairing;
+      int p;
+      pairing = pairings[instr.link][instr.tag];
+      p = instr.patch_a;
+      if (instr.role == RolePartner) begin
+        if (instr.opcode == OpSplit)
+          return pairing.role == RolePartner && pairing.step == PairSplitGo;
+        if (pairing.step != PairIdle)
+          return pairing.role == RolePartner && pairing.seq == instr.seq;
+        return patch_free(p, k);
+      end
+      if (instr.opcode == OpSplit)
+        return pairing.role == RoleOwner && pairing.step == PairStarted && patches[p].last <= k + 1;
+      if (pairing.step != PairIdle || !ready_valid[instr.link][instr.tag]) return 1'b0;
+      if (!patch_enable[p] || patches[p].hold >= 0 || patches[p].merged || patches[p].cross_held
+          || patches[p].cross_start != Never)
+        return 1'b0;
+      return patches[p].last <= k + 1;
+    endfunction
+
     function int allocated_entries();
       return ops.size() + commits_this_cycle;
     endfunction
 
     function void decide(longint k);
       longint n;
-      int free_entries;
-      bit context_taken[NumContexts];
       int candidates[$];
       n = k + 1;
+      start_cross_rounds(n);
       free_entries = NumEntries - allocated_entries();
       for (int c = 0; c < NumContexts; c++) context_taken[c] = 1'b0;
 
@@ -1382,9 +1961,17 @@ package lsc_model_pkg;
       foreach (candidates[i]) begin
         instr_t instr;
         instr = instrs[candidates[i]];
+        if (instr.role != RoleLocal) begin
+          grant_cross(instr, k);
+          continue;
+        end
         case (instr.opcode)
           OpMergeZz, OpMergeXx, OpMeasure: begin
-            if (free_entries > 0 && !context_open(instr.ctx) && !context_taken[instr.ctx]) begin
+            if (free_entries > 0 && !context_open(
+                    instr.ctx
+                ) && !context_taken[instr.ctx] && !older_names_context(
+                    instr.seq, instr.ctx, 1'b1
+                )) begin
               free_entries--;
               context_taken[instr.ctx] = 1'b1;
               if (instr.opcode == OpMeasure) grant_measure(instr, n);
@@ -1405,6 +1992,166 @@ package lsc_model_pkg;
       end
 
       plan_round(n);
+    endfunction
+
+    // Promised starts and splits of cross-instance merges
+    function void start_cross_rounds(longint n);
+      for (int p = 0; p < NumPatches; p++) begin
+        if (patches[p].cross_start == n) begin
+          patches[p].kind = KindMerge;
+          patches[p].first = n;
+          patches[p].last = n + patches[p].cross_length - 1;
+          patches[p].merged = 1'b1;
+          patches[p].merge_context = patches[p].cross_ctx;
+          patches[p].merge_action = patches[p].cross_action;
+          patches[p].cross_start = Never;
+          for (int l = 0; l < NumLinks; l++)
+          for (int t = 0; t < NumLinkTags; t++)
+          if (pairings[l][t].role == RoleOwner && pairings[l][t].patch == p
+                && pairings[l][t].step == PairGoSent)
+            pairings[l][t].step = PairStarted;
+        end
+        if (patches[p].split_at == n) begin
+          int c;
+          c = patches[p].merge_context;
+          patches[p].kind = KindSplit;
+          patches[p].first = n;
+          patches[p].last = n;
+          patches[p].merged = 1'b0;
+          patches[p].split_at = Never;
+          contexts[c].merge_open = 1'b0;
+          contexts[c].active_to = n;
+          contexts[c].free_round = n + 2;
+          for (int l = 0; l < NumLinks; l++)
+          for (int t = 0; t < NumLinkTags; t++)
+          if (pairings[l][t].role == RoleOwner && pairings[l][t].patch == p
+                && pairings[l][t].step == PairSplitGo)
+            pairings[l][t].step = PairSplit;
+        end
+      end
+    endfunction
+
+    function void grant_cross(instr_t instr, longint k);
+      int l, t, p, c;
+      longint n;
+      l = instr.link;
+      t = instr.tag;
+      p = instr.patch_a;
+      c = instr.ctx;
+      n = k + 1;
+
+      // Partner merge: READY, repeated while held, then the start after GO
+      if (instr.role == RolePartner && instr.opcode != OpSplit) begin
+        if (pairings[l][t].step == PairGoDecoded) begin
+          patches[p].cross_held = 1'b0;
+          patches[p].kind = KindMerge;
+          patches[p].first = n;
+          patches[p].last = n + pairings[l][t].length - 1;
+          patches[p].merged = 1'b1;
+          patches[p].merge_context = c;
+          patches[p].merge_action = pairings[l][t].action;
+          void'(patch_queue[p].pop_front());
+          retired.push_back(instr.seq);
+          contexts[c].active_from = n;
+          contexts[c].active_to = Never;
+          pairings[l][t].step = PairStarted;
+          pairings[l][t].first = n;
+          trace($sformatf("partner merge of tag %0d starts in round %0d", t, round_number(n)));
+        end else if (pairings[l][t].step == PairHeld) begin
+          send_control(l, LinkReady, t, link_epoch[l][t], patch_dist[p]);
+        end else if (!context_open(
+                c
+            ) && !context_taken[c] && !older_names_context(
+                instr.seq, c, 1'b0
+            )) begin
+          context_taken[c] = 1'b1;
+          contexts[c].pairing_hold = 1'b1;
+          patches[p].cross_held = 1'b1;
+          pairings[l][t] = idle_pairing();
+          pairings[l][t].step = PairHeld;
+          pairings[l][t].role = RolePartner;
+          pairings[l][t].seq = instr.seq;
+          pairings[l][t].patch = p;
+          pairings[l][t].ctx = c;
+          pairings[l][t].action = instr.opcode == OpMergeZz ? ActMergeZz : ActMergeXx;
+          send_control(l, LinkReady, t, link_epoch[l][t], patch_dist[p]);
+        end
+        return;
+      end
+
+      // Partner split, decided after SPLIT-GO
+      if (instr.role == RolePartner) begin
+        c = pairings[l][t].ctx;
+        patches[p].kind = KindSplit;
+        patches[p].first = n;
+        patches[p].last = n;
+        patches[p].merged = 1'b0;
+        void'(patch_queue[p].pop_front());
+        retired.push_back(instr.seq);
+        contexts[c].active_to = n;
+        contexts[c].free_round = n + 2;
+        pairings[l][t].step = PairSplit;
+        pairings[l][t].split_round = n;
+        return;
+      end
+
+      // Owner merge: GO, and the start in the round after next
+      if (instr.opcode != OpSplit) begin
+        int d;
+        if (free_entries <= 0 || context_open(
+                c
+            ) || context_taken[c] || older_names_context(
+                instr.seq, c, 1'b0
+            ))
+          return;
+        if (ready_cycle[l][t] >= cycle) begin
+          note($sformatf("READY of tag %0d decoded in the decision cycle, taken as too late", t));
+          return;
+        end
+        free_entries--;
+        context_taken[c] = 1'b1;
+        d = patch_dist[p] > ready_distance[l][t] ? patch_dist[p] : ready_distance[l][t];
+        send_control(l, LinkGo, t, link_epoch[l][t], d);
+        pairings[l][t] = idle_pairing();
+        pairings[l][t].step = PairGoSent;
+        pairings[l][t].role = RoleOwner;
+        pairings[l][t].seq = instr.seq;
+        pairings[l][t].patch = p;
+        pairings[l][t].ctx = c;
+        pairings[l][t].action = instr.opcode == OpMergeZz ? ActMergeZz : ActMergeXx;
+        pairings[l][t].epoch = link_epoch[l][t];
+        pairings[l][t].length = d;
+        pairings[l][t].first = k + 2;
+        pairings[l][t].merge_id = instr.id;
+        link_epoch[l][t] ^= 1'b1;
+        ready_valid[l][t] = 1'b0;
+        patches[p].cross_start = k + 2;
+        patches[p].cross_length = d;
+        patches[p].cross_action = pairings[l][t].action;
+        patches[p].cross_ctx = c;
+        void'(patch_queue[p].pop_front());
+        retired.push_back(instr.seq);
+        contexts[c].merge_open = 1'b1;
+        contexts[c].pairing_hold = 1'b1;
+        contexts[c].active_from = k + 2;
+        contexts[c].active_to = Never;
+        new_op(instr, KindMerge, k + 2, k + 1 + d);
+        trace($sformatf("owner merge of tag %0d granted, length %0d", t, d));
+        return;
+      end
+
+      // Owner split: SPLIT-GO, and the split in the round after next
+      if (free_entries <= 0) return;
+      free_entries--;
+      send_control(l, LinkSplitGo, t, pairings[l][t].epoch, 0);
+      patches[p].split_at = k + 2;
+      void'(patch_queue[p].pop_front());
+      retired.push_back(instr.seq);
+      pairings[l][t].step = PairSplitGo;
+      pairings[l][t].split_round = k + 2;
+      pairings[l][t].split_id = instr.id;
+      instr.ctx = pairings[l][t].ctx;
+      new_op(instr, KindSplit, k + 2, k + 2);
     endfunction
 
     function void new_op(instr_t instr, int kind, longint first, longint last);
@@ -1429,6 +2176,11 @@ package lsc_model_pkg;
       op.final_in = 1'b0;
       op.final_cycle = Never;
       op.commit_scheduled = 1'b0;
+      op.own_closed = 1'b0;
+      op.crossing = instr.role != RoleLocal;
+      op.rounds_to_settle = kind == KindMerge ? last - first + 1 : 1;
+      op.rounds_settled = 0;
+      op.remote = 1'b0;
       if (ops.exists(op.id))
         report($sformatf("ID %0d granted while it holds a commit entry", op.id));
       ops[op.id] = op;
@@ -1546,6 +2298,24 @@ package lsc_model_pkg;
         end
       end
       foreach (ops[id]) if (ops[id].parity_round == n) r.parity_id[ops[id].ctx] = id;
+
+      // Partner reports due for this round
+      for (int l = 0; l < NumLinks; l++)
+      for (int t = 0; t < NumLinkTags; t++) begin
+        pairing_t pairing;
+        report_expect_t expected;
+        pairing = pairings[l][t];
+        if (pairing.role != RolePartner || pairing.step < PairStarted) continue;
+        if (!((n >= pairing.first && n < pairing.first + pairing.length) || n == pairing.split_round))
+          continue;
+        expected.round = n;
+        expected.epoch = pairing.epoch;
+        expected.split = n == pairing.split_round;
+        expected.partial = n == pairing.first || n == pairing.split_round;
+        expected.ctx = pairing.ctx;
+        report_expect[l][t].push_back(expected);
+        r.partial[pairing.ctx] = expected.partial;
+      end
       r.expected = slot_words(r.mask);
       if (rounds.exists(n)) begin
         r.lost = rounds[n].lost;
@@ -1585,6 +2355,7 @@ package lsc_model_pkg;
         plan.active = '0;
         for (int c = 0; c < NumContexts; c++) begin
           plan.parity_id[c] = -1;
+          plan.partial[c] = 1'b0;
           plan.context_mask[c] = '0;
         end
         return;
@@ -1595,6 +2366,7 @@ package lsc_model_pkg;
       plan.active = rounds[index].active;
       for (int c = 0; c < NumContexts; c++) begin
         plan.parity_id[c] = rounds[index].parity_id[c];
+        plan.partial[c] = rounds[index].partial[c];
         plan.context_mask[c] = rounds[index].context_mask[c];
       end
     endfunction
@@ -1714,6 +2486,8 @@ package lsc_model_pkg;
     //------------------------------------------------------------------------
 
     function void take_beats(input port_sample_t sample);
+      bit wrote;
+      wrote = 1'b0;
       for (int lane = 0; lane < NumReadoutLanes; lane++) begin
         logic [31:0] beat;
         int tag, w;
@@ -1737,6 +2511,7 @@ package lsc_model_pkg;
           end else begin
             rounds[round_index-1].written[w] = 1'b1;
             rounds[round_index-1].data[16*w+:16] = beat[15:0];
+            wrote = 1'b1;
           end
         end else if (round_index >= 2 && tag == (round_number(
                 round_index - 2
@@ -1747,6 +2522,16 @@ package lsc_model_pkg;
           count(CntBeatTag);
         end
       end
+
+      // Note the cycle in which each active seam has all its words
+      if (wrote)
+        for (int c = 0; c < NumContexts; c++) begin
+          longint m;
+          m = round_index - 1;
+          if (!rounds[m].active[c] || rounds[m].seam_complete[c] != Never) continue;
+          if ((slot_words(rounds[m].context_mask[c]) & ~rounds[m].written) == 0)
+            rounds[m].seam_complete[c] = cycle;
+        end
     endfunction
 
     function void close_round();
@@ -1785,9 +2570,8 @@ package lsc_model_pkg;
           if ((r.erased & slot_words(r.context_mask[ops[id].ctx])) != 0) ops[id].unreliable = 1'b1;
           if (m == ops[id].parity_round) ops[id].raw = ^(r.data & r.context_mask[ops[id].ctx]);
           if (m == ops[id].last_active) begin
-            ops[id].closed = 1'b1;
-            ops[id].close_cycle = cycle;
-            if (ops[id].final_in && !ops[id].commit_scheduled) schedule_commit(id, cycle + 1, 1'b0);
+            ops[id].own_closed = 1'b1;
+            maybe_close(id);
           end
         end
       end
@@ -1815,6 +2599,15 @@ package lsc_model_pkg;
       frame_expect.beats[b+2] = r.lost || overflow ? 64'h0 :
           (r.data[64*b+:64] ^ previous[64*b+:64]);
       event_expect.push_back(frame_expect);
+    endfunction
+
+    // An owner's operation also waits for the partner's rounds
+    function void maybe_close(int id);
+      if (ops[id].closed || !ops[id].own_closed) return;
+      if (ops[id].crossing && ops[id].rounds_settled < ops[id].rounds_to_settle) return;
+      ops[id].closed = 1'b1;
+      ops[id].close_cycle = cycle;
+      if (ops[id].final_in && !ops[id].commit_scheduled) schedule_commit(id, cycle + 1, 1'b0);
     endfunction
 
     function void observe_events(input port_sample_t sample);
@@ -1932,17 +2725,19 @@ package lsc_model_pkg;
     endfunction
 
     function void commit(int id, bit exact);
+      int burst;
       op_t op;
       bit outcome;
       logic [1:0] pauli;
       log_entry_t entry;
       op = ops[id];
-      outcome = op.raw ^ op.flip;
+      outcome = op.raw ^ op.remote ^ op.flip;
       trace($sformatf(
-            "commit ID %0d outcome %0d (raw %0d, flip %0d) unreliable %0d%s",
+            "commit ID %0d outcome %0d (raw %0d, partner %0d, flip %0d) unreliable %0d%s",
             id,
             outcome,
             op.raw,
+            op.remote,
             op.flip,
             op.unreliable,
             exact ? "" : ", time not exact"
@@ -1982,7 +2777,8 @@ package lsc_model_pkg;
       if (frame_uncertain_until < cycle + 2) frame_uncertain_until = cycle + 2;
       if (!exact) frame_uncertain_until = cycle + 4;
 
-      // Conditionals
+      // Conditionals, numbered in push order within the burst of this commit
+      burst = 0;
       foreach (conds[s]) begin
         if (conds[s].decided) continue;
         if (conds[s].need0 && !conds[s].known0 && conds[s].id0 == id) begin
@@ -1996,6 +2792,11 @@ package lsc_model_pkg;
           conds[s].unreliable1 = op.unreliable;
         end
         try_decide(s);
+        if (conds[s].decided) begin
+          conds[s].decide_exact = exact;
+          conds[s].record_cycle = op.final_cycle;
+          if (!conds[s].pauli_kind && conds[s].taken) conds[s].burst_index = burst++;
+        end
       end
     endfunction
 
@@ -2006,13 +2807,22 @@ package lsc_model_pkg;
     function void observe_issue(input port_sample_t sample);
       logic [31:0] beat;
       int found;
-      if (sample.iss_tvalid !== 1'b1) return;
-      issue_busy.push_back(cycle);
-      if (issue_busy.size() > 64) void'(issue_busy.pop_front());
+      if (sample.iss_tvalid !== 1'b1) begin
+        if (issue_valid_seen) report("iss_tvalid dropped before its beat was taken");
+        issue_valid_seen = 1'b0;
+        issue_idle_cycle = cycle;
+        return;
+      end
       if (!issue_valid_seen) begin
         issue_valid_seen  = 1'b1;
         issue_valid_since = cycle;
-      end
+        issue_first_data  = sample.iss_tdata;
+      end else if (sample.iss_tdata !== issue_first_data)
+        report($sformatf(
+               "iss_tdata changed from %08h to %08h before the beat was taken",
+               issue_first_data,
+               sample.iss_tdata
+               ));
       if (sample.iss_tready !== 1'b1) return;
       issue_valid_seen = 1'b0;
       beat = sample.iss_tdata;
@@ -2031,7 +2841,6 @@ package lsc_model_pkg;
       begin
         cond_t c;
         logic [31:0] expected;
-        longint ready_at;
         c = conds[found];
         expected = '0;
         expected[2:0] = 3'(c.patch);
@@ -2039,63 +2848,7 @@ package lsc_model_pkg;
         expected[15:8] = 8'(c.tag);
         expected[16] = (c.need0 && c.unreliable0) || (c.need1 && c.unreliable1);
         if (beat !== expected) report($sformatf("issue beat %08h, expected %08h", beat, expected));
-        if (c.arm_cycle > cycle || c.decide_cycle >= cycle)
-          report($sformatf("issue of tag %0d before it was armed and decided", c.tag));
-
-        // Oldest first among those that were waiting before this beat went on
-        // the port. A beat once valid stays until it is taken.
-        foreach (conds[s]) begin
-          longint waiting_from;
-          waiting_from = conds[s].decide_cycle > conds[s].arm_cycle ? conds[s].decide_cycle :
-              conds[s].arm_cycle;
-          if (s < found && !conds[s].pauli_kind && !conds[s].issued && conds[s].decided
-              && conds[s].taken && conds[s].armed && waiting_from + 3 < issue_valid_since)
-            report($sformatf(
-                   "issue of tag %0d (push %0d, armed %0d, decided %0d, valid from %0d) went ahead of the older tag %0d (push %0d, armed %0d, decided %0d)",
-                   c.tag,
-                   found,
-                   c.arm_cycle,
-                   c.decide_cycle,
-                   issue_valid_since,
-                   conds[s].tag,
-                   s,
-                   conds[s].arm_cycle,
-                   conds[s].decide_cycle
-                   ));
-        end
-
-        // Latency from the deciding commit, or from arming when that is later. Every
-        // cycle in which the port held an older beat adds one.
-        begin
-          int ahead;
-          int latency;
-          ready_at = c.decide_cycle > c.arm_cycle ? c.decide_cycle : c.arm_cycle;
-          ahead = 0;
-          foreach (issue_busy[i])
-          if (issue_busy[i] >= ready_at && issue_busy[i] < issue_valid_since) ahead++;
-          latency = int'(issue_valid_since - ready_at);
-          if (c.decide_cycle > c.arm_cycle && c.decide_cycle != c.push_cycle) begin
-            commit_latency_samples++;
-            if (latency - ahead > worst_commit_latency) worst_commit_latency = latency - ahead;
-            if (latency > 2 + ahead)
-              report($sformatf(
-                     "tag %0d valid %0d cycles after its deciding commit with %0d ahead",
-                     c.tag,
-                     latency,
-                     ahead
-                     ));
-          end else begin
-            arm_latency_samples++;
-            if (latency - ahead > worst_arm_latency) worst_arm_latency = latency - ahead;
-            if (latency > 3 + ahead) begin
-              arm_latency_misses++;
-              if (check_arm_latency)
-                report($sformatf(
-                       "tag %0d valid %0d cycles after arming with %0d ahead", c.tag, latency, ahead
-                       ));
-            end
-          end
-        end
+        check_issue_timing(found, issue_valid_since);
 
         trace($sformatf("issue %08h", beat));
         conds[found].issued = 1'b1;
@@ -2107,6 +2860,81 @@ package lsc_model_pkg;
           xform[c.patch] = xform_times(xform[c.patch], XformS);
         end
       end
+    endfunction
+
+    // First cycle in which a conditional's beat can be valid: the cycle after
+    // edge 2, where edge 1 is the commit that decides it or the edge that
+    // ends its first armed cycle. The specification names the cycle in which
+    // a conditional is armed, not an edge, so arming is taken to count as
+    // edge 1 like the commit, because the final record of a commit is
+    // accepted one edge earlier.
+    function longint issue_due(int s);
+      return (conds[s].decide_cycle > conds[s].arm_cycle ? conds[s].decide_cycle :
+          conds[s].arm_cycle) + 2;
+    endfunction
+
+    function bit issue_waiting(int s);
+      return !conds[s].pauli_kind && !conds[s].issued && conds[s].decided && conds[s].taken
+          && conds[s].armed;
+    endfunction
+
+    // The beat must be valid in its due cycle, or in the first cycle after
+    // it in which the port is free of older beats, and never ahead of an older
+    // conditional that is due
+    function void check_issue_timing(int found, longint valid_from);
+      cond_t c;
+      longint due, edge0, target_edge0;
+      int edges;
+      c   = conds[found];
+      due = issue_due(found);
+      if (!c.decide_exact) inexact_issues++;
+      else if (valid_from < due)
+        report($sformatf(
+               "issue of tag %0d valid in cycle %0d, before cycle %0d (armed %0d, decided %0d)",
+               c.tag,
+               valid_from,
+               due,
+               c.arm_cycle,
+               c.decide_cycle
+               ));
+      else if (issue_idle_cycle >= due)
+        report($sformatf(
+               "issue of tag %0d valid in cycle %0d, expected in cycle %0d (armed %0d, decided %0d), the port was idle in cycle %0d",
+               c.tag,
+               valid_from,
+               due,
+               c.arm_cycle,
+               c.decide_cycle,
+               issue_idle_cycle
+               ));
+      foreach (conds[s])
+      if (s < found && issue_waiting(s) && conds[s].decide_exact && issue_due(s) <= valid_from)
+        report($sformatf(
+               "issue of tag %0d (push %0d, valid from %0d) went ahead of the older tag %0d (push %0d, due in cycle %0d)",
+               c.tag,
+               found,
+               valid_from,
+               conds[s].tag,
+               s,
+               issue_due(
+                   s
+               )
+               ));
+
+      // Edges from the final record or from arming, whichever is later
+      if (!c.decide_exact) return;
+      edge0 = due - 3;
+      edges = int'(valid_from - edge0 - 1);
+      if (c.decide_cycle > c.arm_cycle) begin
+        commit_latency_samples++;
+        if (edges > worst_commit_latency) worst_commit_latency = edges;
+      end else begin
+        arm_latency_samples++;
+        if (edges > worst_arm_latency) worst_arm_latency = edges;
+      end
+      target_edge0 = c.record_cycle > c.arm_cycle - 1 ? c.record_cycle : c.arm_cycle - 1;
+      target_latency.push_back(int'(valid_from - target_edge0 - 1));
+      target_burst.push_back(c.burst_index);
     endfunction
 
     //------------------------------------------------------------------------
@@ -2160,21 +2988,34 @@ package lsc_model_pkg;
           masks_skipped, rounds_lost, notes, errors);
       if (commit_latency_samples > 0)
         $display(
-            "%s: issue latency after the deciding commit at most %0d cycles over %0d issues",
+            "%s: issue valid at most %0d edges after the deciding final record over %0d issues",
             name,
             worst_commit_latency,
             commit_latency_samples
         );
-      if (arm_latency_misses > 0)
-        $display(
-            "%s: %0d issues were valid later than 3 cycles after arming", name, arm_latency_misses
-        );
       if (arm_latency_samples > 0)
         $display(
-            "%s: issue latency after arming at most %0d cycles over %0d issues",
+            "%s: issue valid at most %0d edges after arming over %0d issues",
             name,
             worst_arm_latency,
             arm_latency_samples
+        );
+      if (inexact_issues > 0)
+        $display(
+            "%s: %0d issues were decided by commits that met in one cycle, so their timing was not compared",
+            name,
+            inexact_issues
+        );
+      $display(
+          "%s: link beats sent east %0d and west %0d, %0d control beats and %0d reports checked",
+          name, link_beats_seen[LinkEast], link_beats_seen[LinkWest], controls_checked,
+          reports_checked);
+      if (report_latency_samples > 0)
+        $display(
+            "%s: partial reports decoded by the owner at most %0d edges after the last seam beat, over %0d reports",
+            name,
+            worst_report_latency,
+            report_latency_samples
         );
     endfunction
 

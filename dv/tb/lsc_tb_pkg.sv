@@ -99,6 +99,22 @@ package lsc_tb_pkg;
   localparam int RefuseSequence = 6;
   localparam int RefuseNotBuilt = 7;
 
+  // Cross-instance roles and links
+  localparam int RoleLocal = 0;
+  localparam int RoleOwner = 1;
+  localparam int RolePartner = 2;
+  localparam int NumLinks = 2;
+  localparam int LinkEast = 0;
+  localparam int LinkWest = 1;
+  localparam int NumLinkTags = 4;
+
+  // Link control kinds
+  localparam int LinkReady = 0;
+  localparam int LinkGo = 1;
+  localparam int LinkSplitGo = 2;
+  localparam int LinkHello = 3;
+  localparam logic [31:0] HelloBeat = 32'hB000_0000;
+
   // Conditions
   localparam int CondIf1 = 0;
   localparam int CondIf0 = 1;
@@ -162,6 +178,34 @@ package lsc_tb_pkg;
   function automatic logic [63:0] instr_split(int patch_a, int patch_b, int ctx, int id, int target,
                                               logic [1:0] pauli);
     return instr_merge(OpSplit, patch_a, patch_b, ctx, id, target, pauli);
+  endfunction
+
+  // Merge or split across a link, naming one local patch
+  function automatic logic [63:0] instr_cross(int opcode, int patch, int ctx, int id, int role,
+                                              int link, int tag, logic [1:0] pauli);
+    logic [63:0] word;
+    word = instr_merge(opcode, patch, patch, ctx, id, patch, pauli);
+    word[38:37] = 2'(role);
+    word[36] = 1'(link);
+    word[35:34] = 2'(tag);
+    return word;
+  endfunction
+
+  // Link beats
+  function automatic logic [31:0] link_control(int kind, int tag, bit epoch, int value);
+    logic [31:0] beat;
+    beat = '0;
+    beat[31] = 1'b1;
+    beat[30:28] = 3'(kind);
+    beat[27:26] = 2'(tag);
+    beat[25] = epoch;
+    beat[3:0] = 4'(value);
+    return beat;
+  endfunction
+
+  function automatic logic [5:0] link_report(bit epoch, bit split, bit partial, bit parity,
+                                             bit erased);
+    return {erased, parity, partial, split, epoch, 1'b1};
   endfunction
 
   function automatic logic [63:0] instr_measure(int patch, int basis, int ctx, int id, int target,

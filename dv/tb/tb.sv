@@ -271,6 +271,19 @@ module tb;
       .cor_tdata (cor_tdata[1])
   );
 
+  // Cross-boundary parity monitors
+  bind lsc_top lsc_seam_monitor seam_monitor (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ro_tvalid    (ro_tvalid),
+      .ro_tready    (ro_tready),
+      .ro_tdata     (ro_tdata),
+      .east_tx_valid(east_tx_valid),
+      .east_tx_data (east_tx_data),
+      .west_tx_valid(west_tx_valid),
+      .west_tx_data (west_tx_data)
+  );
+
   // Reference models, one per block
   lsc_model model[NumBlocks];
 
@@ -305,8 +318,14 @@ module tb;
     sample.cor_tvalid = cor_tvalid[side];
     sample.cor_tready = cor_tready[side];
     sample.cor_tdata = cor_tdata[side];
-    sample.east_tx_valid = east_tx_valid[side];
-    sample.west_tx_valid = west_tx_valid[side];
+    sample.link_tx_valid[LinkEast] = east_tx_valid[side];
+    sample.link_tx_data[LinkEast] = east_tx_data[side];
+    sample.link_rx_valid[LinkEast] = east_rx_valid[side];
+    sample.link_rx_data[LinkEast] = east_rx_data[side];
+    sample.link_tx_valid[LinkWest] = west_tx_valid[side];
+    sample.link_tx_data[LinkWest] = west_tx_data[side];
+    sample.link_rx_valid[LinkWest] = west_rx_valid[side];
+    sample.link_rx_data[LinkWest] = west_rx_data[side];
     return sample;
   endfunction
 
@@ -368,7 +387,8 @@ module tb;
     finishing = 1'b1;
     for (int side = 0; side < NumBlocks; side++) model[side].report_summary();
 
-    // Report the seam parity latency that the design's checkers measured
+    // Seam parity latency, local from the design's checkers, across the
+    // boundary from the monitors
     $display(
         "dut_a: seam parity closed at most %0d edges after its last seam beat, over %0d parities",
         dut_a.u_parity.u_parity_checker.worst_latency,
@@ -377,6 +397,17 @@ module tb;
         "dut_b: seam parity closed at most %0d edges after its last seam beat, over %0d parities",
         dut_b.u_parity.u_parity_checker.worst_latency,
         dut_b.u_parity.u_parity_checker.latency_count);
+    if (dut_a.u_parity.u_parity_checker.worst_latency > 4
+        || dut_b.u_parity.u_parity_checker.worst_latency > 4)
+      fail("a local seam parity closed later than 4 edges after its last seam beat");
+    $display(
+        "dut_a as partner: owner decoded its partial at most %0d edges after its last seam beat, over %0d partials, %0d erased",
+        dut_a.seam_monitor.worst, dut_a.seam_monitor.samples, dut_a.seam_monitor.erased_reports);
+    $display(
+        "dut_b as partner: owner decoded its partial at most %0d edges after its last seam beat, over %0d partials, %0d erased",
+        dut_b.seam_monitor.worst, dut_b.seam_monitor.samples, dut_b.seam_monitor.erased_reports);
+    if (dut_a.seam_monitor.worst > 7 || dut_b.seam_monitor.worst > 7)
+      fail("a cross-boundary seam parity closed later than 7 edges after its last seam beat");
     mismatches = tb_errors + model[0].errors + model[1].errors;
     $display("%s: %0d cycles, %0d testbench errors, %0d model mismatches", test_name, cycle,
              tb_errors, model[0].errors + model[1].errors);

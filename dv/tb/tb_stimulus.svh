@@ -10,6 +10,7 @@
 //   push(side, word, expect_ok)        waits for phases 8 to 48 while running
 //   intend(side, id, outcome, flips, frame_x, frame_z, records, active_rounds, delay_frames)
 //   intend_random(side, id, active_rounds)
+//   intend_cross(side, id, outcome, records, active_rounds, peer_side, peer_ctx)
 //   start_traffic(side)                readout driver, decoder model, record sender
 //   set_pressure(side, percent)        backpressure on every output, idle on every lane
 //   wait_round(side, index)            rounds counted from 0 at START_ROUND
@@ -23,6 +24,9 @@
 // seam results in its parity round that realize it, then flips the given number
 // of seam results, and the decoder model returns time-like flips that undo them
 // once the operation's last active round has come through the event stream.
+// A cross-instance owner's outcome also takes the partner's half: the
+// partner's driver draws its half and flips, and the owner's driver realizes
+// the outcome against them.
 
 typedef struct {
   bit valid;
@@ -55,6 +59,18 @@ typedef struct {
   logic [31:0] record;
 } pending_record_t;
 
+typedef struct {
+  bit valid;
+  int side;
+  int ctx;
+} cross_peer_t;
+
+typedef struct {
+  bit valid[NumContexts];
+  bit clean[NumContexts];
+  int flips[NumContexts];
+} cross_half_t;
+
 intent_t intents[NumBlocks][NumIds];
 readout_hook_t hooks[NumBlocks][longint];
 pending_record_t pending_records[NumBlocks][$];
@@ -67,6 +83,9 @@ bit shuffle_records[NumBlocks];
 bit final_guard[NumBlocks];
 int log_entries[NumBlocks];
 bit log_outcome[NumBlocks][int];
+cross_peer_t cross_peer[NumBlocks][NumIds];
+cross_half_t cross_halves[NumBlocks][longint];
+int partial_phase[NumBlocks];
 
 task automatic init_stimulus();
   for (int side = 0; side < NumBlocks; side++) begin
@@ -75,6 +94,8 @@ task automatic init_stimulus();
     deadline_of[side] = 48;
     final_guard[side] = 1'b1;
     shuffle_records[side] = 1'b0;
+    partial_phase[side] = 0;
+    for (int id = 0; id < NumIds; id++) cross_peer[side][id].valid = 1'b0;
     for (int p = 0; p < NumPatches; p++) dist_of[side][p] = 3;
     for (int i = 0; i < NumSlots; i++) map_copy[side][i] = '0;
   end
@@ -333,6 +354,12 @@ task automatic intend(input int side, input int id, input bit outcome, input int
   intents[side][id] = intent;
 endtask
 
+task automatic intend_cross(input int side, input int id, input bit outcome, input int records,
+                            input int active_rounds, input int peer_side, input int peer_ctx);
+  intend(side, id, outcome, 0, 1'(draw(side, 2)), 1'(draw(side, 2)), records, active_rounds);
+  cross_peer[side][id] = '{valid: 1'b1, side: peer_side, ctx: peer_ctx};
+endtask
+
 task automatic intend_random(input int side, input int id, input int active_rounds);
   intend(side, id, 1'(draw(side, 2)), draw(side, 3), 1'(draw(side, 2)), 1'(draw(side, 2)), 1 + draw(
          side, 3), active_rounds);
@@ -360,25 +387,66 @@ task automatic send_readout(input int side, input longint index);
   logic [63:0] bulk;
   int tag;
   longint first_cycle;
+  longint key;
   model[side].plan_of(index, plan);
   if (!plan.planned || plan.expected == 0) return;
   for (int w = 0; w < NumWords; w++) data[16*w+:16] = 16'(rng_next(rng[side]));
+  key = model[side].phase0_cycle + index * RoundCycles;
+
+  // Draw the partner's half of every cross-instance parity round, then flip some of it
+  for (int c = 0; c < NumContexts; c++) begin
+    if (!plan.partial[c]) continue;
+    if (!cross_halves[side].exists(key))
+      for (int i = 0; i < NumContexts; i++) cross_halves[side][key].valid[i] = 1'b0;
+    cross_halves[side][key].clean[c] = ^(data & plan.context_mask[c]);
+    cross_halves[side][key].flips[c] = draw(side, 3);
+    for (int f = 0; f < cross_halves[side][key].flips[c]; f++)
+    data = flip_one(side, data, plan.context_mask[c]);
+    cross_halves[side][key].valid[c] = 1'b1;
+  end
 
   // Realize the outcome of every operation whose parity round this is
   for (int c = 0; c < NumContexts; c++) begin
     int id;
+    bit target;
     id = plan.parity_id[c];
     if (id < 0 || !intents[side][id].valid || intents[side][id].realized) continue;
-    if ((^(data & plan.context_mask[c])) != intents[side][id].outcome)
+    target = intents[side][id].outcome;
+    if (cross_peer[side][id].valid) begin
+      int peer, peer_ctx;
+      peer = cross_peer[side][id].side;
+      peer_ctx = cross_peer[side][id].ctx;
+      while (!(cross_halves[peer].exists(
+          key
+      ) && cross_halves[peer][key].valid[peer_ctx]))
+      @(posedge clk);
+      target ^= cross_halves[peer][key].clean[peer_ctx];
+      intents[side][id].flips = draw(side, 3);
+      if ((^(data & plan.context_mask[c])) != target)
+        data = flip_one(side, data, plan.context_mask[c]);
+      for (int f = 0; f < intents[side][id].flips; f++)
       data = flip_one(side, data, plan.context_mask[c]);
-    for (int f = 0; f < intents[side][id].flips; f++)
-    data = flip_one(side, data, plan.context_mask[c]);
+      intents[side][id].flips += cross_halves[peer][key].flips[peer_ctx];
+    end else begin
+      if ((^(data & plan.context_mask[c])) != target)
+        data = flip_one(side, data, plan.context_mask[c]);
+      for (int f = 0; f < intents[side][id].flips; f++)
+      data = flip_one(side, data, plan.context_mask[c]);
+    end
     intents[side][id].realized = 1'b1;
   end
   for (int w = 0; w < NumWords; w++) results[w] = data[16*w+:16];
 
   hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
   if (hooks[side].exists(index)) hook = hooks[side][index];
+
+  // Partner seam words of parity rounds go last, at a chosen phase
+  if (partial_phase[side] > 0)
+    for (int c = 0; c < NumContexts; c++)
+      if (plan.partial[c]) begin
+        hook.late |= slot_words(plan.context_mask[c]) & plan.expected;
+        hook.late_phase = partial_phase[side] - model[side].deadline_active;
+      end
   tag  = model[side].round_number(index) & 255;
   bulk = plan.expected & ~hook.skip & ~hook.late & ~hook.at_edge;
   send_words(side, tag, bulk, results);
