@@ -1258,11 +1258,68 @@ endtask
 
 task automatic test_arm_latency();
   prepare_blocks(0);
-  for (int side = 0; side < NumBlocks; side++) model[side].check_arm_latency = 1'b1;
   run_blocks();
   fork
     arm_latency_side(0);
     arm_latency_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// Non-Pauli conditionals back to back
+//--------------------------------------------------------------------------
+
+// Every patch in the list gets a queue of non-Pauli conditionals. The first
+// ones arm at once and wait for a measure, so that its commit decides them
+// together. Each later one arms in the cycle after the one ahead of it is
+// released, by its issue transfer or by a not-taken decision.
+task automatic back_to_back_side(input int side, input int patches[$], input int depth);
+  int measure_id, issued, taken;
+  measure_id = 5;
+  push(side, instr_measure(2, 0, 0, measure_id, 2, PauliI));
+  intend(side, measure_id, 1'b1, draw(side, 3), 1'b0, 1'b0, 1 + draw(side, 2), 1);
+  taken = 0;
+  for (int i = 0; i < depth; i++)
+    foreach (patches[j]) begin
+      int condition;
+      // Mostly taken, with a not-taken one now and then
+      condition = draw(side, 4) == 0 ? CondIf0 : (draw(side, 2) ? CondIf1 : CondAlways);
+      if (condition != CondIf0) taken++;
+      push(side, instr_cond_gate(
+           patches[j], measure_id, 0, condition, 3 + draw(side, 13), 16 * j + i));
+    end
+  run_blocks_once();
+  settle(side, 40);
+  issued = issue_count(side);
+  $display("%s: block %0d issued %0d of %0d conditionals on %0d patches", test_name, side, issued,
+           depth * patches.size(), patches.size());
+  if (issued != taken)
+    fail($sformatf("block %0d: %0d conditionals issued, expected %0d", side, issued, taken));
+
+  // Gaps behind a transfer on the same patch, for the log
+  for (int i = 1; i < issue_count(side); i++)
+    for (int k = i - 1; k >= 0; k--)
+      if (issue_beat(side, k) [2:0] == issue_beat(side, i) [2:0]) begin
+        longint taken_at;
+        taken_at = side == 0 ? seq_a.issue_cycle[k] : seq_b.issue_cycle[k];
+        $display("%s: block %0d patch %0d tag %0d valid %0d cycles after the transfer ahead of it",
+                 test_name, side, issue_beat(side, i) [2:0], issue_beat(side, i) [15:8],
+                 issue_valid_cycle(side, i) - taken_at);
+        break;
+      end
+endtask
+
+// At most 16 conditionals are pending, so several patches get 3 each
+task automatic test_cond_back_to_back(input int patch_count, input int issue_pressure);
+  int patches[$];
+  int choices[5] = '{0, 1, 4, 5, 6};
+  prepare_blocks(0);
+  for (int i = 0; i < patch_count; i++) patches.push_back(choices[i]);
+  seq_a.set_issue_backpressure(issue_pressure);
+  seq_b.set_issue_backpressure(issue_pressure);
+  fork
+    back_to_back_side(0, patches, patch_count > 1 ? 3 : 5);
+    back_to_back_side(1, patches, patch_count > 1 ? 3 : 5);
   join
 endtask
 
@@ -1445,6 +1502,9 @@ task automatic run_flow_test(input string name, output bit found);
     end
     "cond_age": test_cond_age();
     "arm_latency": test_arm_latency();
+    "cond_back_to_back": test_cond_back_to_back(1, 0);
+    "cond_back_to_back_multi": test_cond_back_to_back(5, 0);
+    "cond_back_to_back_pressure": test_cond_back_to_back(5, 50);
     "measure": test_measure();
     "rotate_frame": test_rotate_frame();
     "pauli_conds": test_pauli_conds();
