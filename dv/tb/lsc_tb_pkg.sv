@@ -180,11 +180,12 @@ package lsc_tb_pkg;
     return instr_merge(OpSplit, patch_a, patch_b, ctx, id, target, pauli);
   endfunction
 
-  // Merge or split across a link, naming one local patch
+  // Merge or split across a link. It names one local patch, and patch B is
+  // set to another patch so that the two fields never name the same one.
   function automatic logic [63:0] instr_cross(int opcode, int patch, int ctx, int id, int role,
                                               int link, int tag, logic [1:0] pauli);
     logic [63:0] word;
-    word = instr_merge(opcode, patch, patch, ctx, id, patch, pauli);
+    word = instr_merge(opcode, patch, (patch + 1) % NumPatches, ctx, id, patch, pauli);
     word[38:37] = 2'(role);
     word[36] = 1'(link);
     word[35:34] = 2'(tag);

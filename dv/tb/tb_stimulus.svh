@@ -416,10 +416,24 @@ task automatic send_readout(input int side, input longint index);
       int peer, peer_ctx;
       peer = cross_peer[side][id].side;
       peer_ctx = cross_peer[side][id].ctx;
-      while (!(cross_halves[peer].exists(
-          key
-      ) && cross_halves[peer][key].valid[peer_ctx]))
-      @(posedge clk);
+      // Wait for the partner's driver of the same round, which starts in the same cycle
+      for (
+          int wait_count = 0;
+          !(cross_halves[peer].exists(key) && cross_halves[peer][key].valid[peer_ctx]);
+          wait_count++
+      ) begin
+        if (wait_count == RoundCycles) begin
+          fail($sformatf(
+               "block %0d: ID %0d has its parity round in round index %0d, the partner has none",
+               side,
+               id,
+               index
+               ));
+          break;
+        end
+        @(posedge clk);
+      end
+      if (!(cross_halves[peer].exists(key) && cross_halves[peer][key].valid[peer_ctx])) continue;
       target ^= cross_halves[peer][key].clean[peer_ctx];
       intents[side][id].flips = draw(side, 3);
       if ((^(data & plan.context_mask[c])) != target)
