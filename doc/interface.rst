@@ -355,7 +355,7 @@ Bits 63 to 60 hold the opcode. Fields not listed for an opcode are ignored.
      - -
      - -
    * - 38:37
-     - role: 0 local, 1 owner, 2 partner
+     - role: 0 local, 1 owner, 2 partner (3 is refused)
      - -
      - -
      - -
@@ -379,6 +379,13 @@ Bits 63 to 60 hold the opcode. Fields not listed for an opcode are ignored.
      - -
      - -
      - round count, 1 to 65,535
+
+A merge or split with role owner or partner is one half of a cross-instance
+merge (see the neighbor link specification). It names one local patch in patch
+A, its context, the link in bit 36 and the link tag in bits 35:34, and patch B
+is ignored. The owner holds the operation ID and the byproduct, and its
+byproduct target must be patch A. The partner's operation ID, byproduct target
+and byproduct Pauli are ignored. A local merge or split ignores bits 36:34.
 
 A conditional (opcode 6) is encoded as follows.
 
@@ -447,32 +454,38 @@ A push is refused for the first reason in this table that applies.
    * - Reason (``QUEUE.REFUSE``)
      - Case
    * - 5, bad field
-     - Opcode 7 to 15. A merge or split that names the same patch twice. A
-       byproduct target that is not one of the patches of a merge, split or
-       measure. An idle count of 0. A non-Pauli gate code of 0. A condition
-       code of 7.
-   * - 7, not built
-     - A merge or split with a role other than local.
+     - Opcode 7 to 15. A merge or split with role 3. A local merge or split
+       that names the same patch twice. A byproduct target that is not one of
+       the patches of a local merge or split, or that is not patch A of an
+       owner's merge or split or of a measure. An idle count of 0. A non-Pauli
+       gate code of 0. A condition code of 7.
    * - 6, sequence
-     - A merge naming a patch that has a pushed merge without its split. A
-       split that does not name the patches (in either order) and context of
-       the last pushed merge on patch A, or whose patch A has no such merge. Any other
-       instruction on a patch that has a pushed merge without its split.
+     - A merge naming a patch that has a pushed merge without its split (for a
+       cross-instance merge, patch A alone). A local split that does not name
+       the patches (in either order) and context of the last pushed merge on
+       patch A, or whose patch A has no such merge or a cross-instance one. A
+       cross-instance split whose role, link, link tag or context differs from
+       those of the last pushed merge on patch A, or whose patch A has no such
+       merge. Any other instruction on a patch that has a pushed merge without
+       its split.
    * - 1, queue full
      - 64 instructions are queued and not yet started.
    * - 2, conditionals full
      - A conditional while 16 conditionals are pending.
    * - 3, ID busy
-     - A merge, split or measure whose operation ID is in flight.
+     - A local merge or split, an owner's merge or split, or a measure, whose
+       operation ID is in flight.
    * - 4, ID unknown
      - A conditional awaiting an ID that is neither in flight nor committed.
 
-An accepted merge, split or measure sets its operation ID in flight and clears
-its committed bit. The outcome and unreliable bits keep their last values until
-the commit. A commit clears in flight. The ID can then be used again. A push and a commit of the same ID in
-the same cycle see the ID still in flight, so the push is refused. A
-conditional pushed in the cycle in which one of its IDs commits sees the
-commit.
+Reason 7 is not used. A cross-instance instruction enters the queue of patch A
+only. An accepted local merge or split, owner's merge or split, or measure sets
+its operation ID in flight and clears its committed bit. A partner's merge or
+split sets nothing. The outcome and unreliable bits keep their last values until
+the commit. A commit clears in flight. The ID can then be used again. A push and
+a commit of the same ID in the same cycle see the ID still in flight, so the
+push is refused. A conditional pushed in the cycle in which one of its IDs
+commits sees the commit.
 
 Decisions
 ---------
@@ -503,6 +516,60 @@ A context is active in the rounds whose mask includes its map entries: a merge
 from its first merge round through its split round, and a measure in its one
 round. The parity round of a merge is its first round, of a split the split
 round, and of a measure its one round.
+
+Cross-instance merges
+~~~~~~~~~~~~~~~~~~~~~
+
+A cross-instance merge pairs an owner's merge on one instance with a partner's
+merge on its neighbor, and the neighbor link specification gives the protocol
+between them. On each instance the merge and its split act on patch A alone,
+and the merge lasts the merge length that GO carries (the larger of the two
+patch distances). Control beats leave in the phase-0 cycle of the decision that
+sends them.
+
+A partner's merge that heads its patch queue, whose patch is enabled, not held
+and free for round ``r+1``, whose context is free and not reserved, and whose
+link tag holds no pairing on this instance, reserves its context at phase 0 of
+round ``r`` and leaves the queue. It sends READY with the distance of its patch,
+and again at every phase 0 until GO is decoded. Its patch stays idle meanwhile.
+At the first phase 0 after GO the merge is decided for the next round. After
+SPLIT-GO the split is decided at the next phase 0, and the partner's split
+instruction leaves the queue then if it heads it. A partner uses no commit
+entry and sets no operation ID in flight.
+
+An owner's merge raises a request at phase 0 of round ``r-1`` when it heads its
+patch queue, its patch is enabled, not held, and busy in round ``r`` at most
+with the last round of a rotation or idle count, a READY of the link tag's
+current epoch is latched, and the tag holds no pairing. It is granted in push
+order with the local requests, and needs its context and a commit entry in the
+same way. When granted it reserves both, leaves the queue and sends GO, and the
+merge runs from round ``r+1`` whatever the decision at phase 0 of round ``r``
+finds. The owner's split raises a request from phase 0 of round ``r+d-1`` (the
+merge's last round but one) on, and needs a commit entry. When granted it sends
+SPLIT-GO, and the split runs in the round after next. The owner's merge and
+split receive their commit entries in phase 1 of the round whose decision
+granted them, like local operations.
+
+Two order rules keep two linked instances from waiting on each other. A merge
+or measure takes its context (by a grant or, for a partner, by its reservation)
+only when no older merge or measure that names the same context is still
+queued, if either of the two is cross-instance. A cross-instance merge takes
+its link tag only when no older cross-instance merge on the same link and tag is
+still queued. A split is not counted, because its merge holds the context until
+the split ends. While no cross-instance merge is queued, these rules change
+nothing.
+
+A HELLO decoded on a link cancels or breaks the pairings of that link as the
+link specification states. An owner's merge that a HELLO breaks before its last
+merge round is cut short, so that the round decided at the next phase 0 is its
+last merge round, and its split then raises a request like a local split. This
+keeps the end of the merge's active rounds in the plan, so that its ID commits. Every cross-instance merge on that link that is
+queued at the HELLO, and every cross-instance split whose pairing is gone,
+leaves the queue once it heads it (a merge also only in its context and tag
+order), outside phase 0 and one per cycle. An owner's merge or split that
+leaves this way, and an owner's merge whose GO was cancelled, is committed
+unreliable with outcome 0 by the commit unit, and a cancelled GO also frees its
+commit entry. A partner's instruction is dropped.
 
 Mask stream
 ===========
@@ -814,9 +881,83 @@ same instance are dropped after a reset.
 Neighbor links
 ==============
 
-The cross-instance merge and the link protocol are not built in this revision.
-``east_tx_valid`` and ``west_tx_valid`` are held low and the receive ports are
-ignored. A merge or split with a role other than local is refused.
+Each instance has an east and a west link. A link carries one 32-bit beat per
+cycle in each direction and has no backpressure: a beat is transferred in
+every cycle in which its ``tx_valid`` is high. You connect ``east_tx_*`` of an
+instance to ``west_rx_*`` of its east neighbor, and ``west_tx_*`` to
+``east_rx_*`` of its west neighbor. The beat formats, the messages and the
+rules of cross-instance merges are specified in the neighbor link document
+(Ferrite-LSC neighbor link, sections Link beats, Reset and HELLO, and Link
+errors). This section gives what you see at the link ports.
+
+Transmit
+--------
+
+An instance sends three kinds of beat on each link, in this order of
+priority:
+
+#. HELLO, in the second cycle after reset (see below).
+#. A report beat. A partner's report of a round is on the link in the second
+   cycle after the cycle in which the round closes, so in phase ``D+5`` at the
+   latest. The reports of all four tags that close in the same cycle share one
+   beat, and a field whose tag has no report is zero. A report beat is never
+   delayed.
+#. A control beat (READY, GO, SPLIT-GO). The control beats of a phase-0
+   decision join a queue of four beats per link in tag order. The first can
+   be on the link in phase 1, and each beat leaves in the first cycle without
+   a report beat after the beats ahead of it have left.
+
+In a cycle with none of these, ``tx_valid`` is low and ``tx_data`` is 0.
+
+Receive
+-------
+
+A beat on ``rx_valid`` and ``rx_data`` in cycle ``c`` is registered at the end
+of cycle ``c``, decoded in cycle ``c+1`` and acted on at the end of cycle
+``c+1``. A report therefore takes three edges from the transmit register of
+the partner to its use at the owner.
+
+A beat that does not follow the format of its type is dropped, raises the link
+cause and adds 1 to ``CNT_LINK_ERR``. The two links are checked separately, so
+two malformed beats in one cycle add 2. These beats are malformed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Malformed when
+   * - Control beat (bit 31 set)
+     - The kind (bits 30:28) is 4 to 7, or a bit of 24:4 is set.
+   * - HELLO
+     - The tag, the epoch or the value is not zero.
+   * - SPLIT-GO
+     - The value is not zero.
+   * - Report beat (bit 31 clear)
+     - A bit of 30:24 is set.
+
+A well-formed beat that the protocol state does not expect (the table in
+section Link errors of the neighbor link document) is also dropped and
+counted.
+
+Reset and HELLO
+---------------
+
+While ``rst_n`` is low, ``east_tx_valid`` and ``west_tx_valid`` are low and
+the receive ports are not sampled. A reset loses the beats that wait in the
+instance's own transmit register and control queue.
+
+Count the cycle in which ``rst_n`` returns high as cycle 1. In cycle 1 both
+links are idle, and in cycle 2 each sends HELLO (0xB0000000). Report beats and
+control beats can leave from cycle 3 on. A well-formed beat other than HELLO
+that is received in cycles 1 to 16 is dropped and not counted. The first such
+beat that is decoded is the one received in cycle 17. HELLO is decoded in any
+cycle, and a malformed beat is counted in any cycle.
+
+When an instance decodes a HELLO on a link, it empties its control queue for
+that link, so none of those beats reach the neighbor. A beat already on the
+way, in the transmit register, still goes out in the next cycle, and the quiet
+time of the neighbor drops it. The other effects of HELLO on merges across
+that link are given in the neighbor link document, section Reset and HELLO.
 
 Registers
 =========
@@ -968,7 +1109,8 @@ complete with ``pslverr`` high and change nothing.
      - ``CNT_LINK_ERR``
      - RW
      - 0
-     - link errors
+     - link errors, every event that raises the link cause, up to four in a
+       cycle (see `Neighbor links`_)
    * - 0x080 + 8p
      - ``PATCH_RANGE[p]``
      - RW, shadowed
@@ -1025,7 +1167,8 @@ Interrupts
      - a dropped correction record
    * - 5
      - link
-     - a link error (not built in this revision)
+     - a malformed or unexpected link beat, a report timeout, a HELLO that
+       cancels or breaks a pairing
    * - 6
      - sync
      - a misplaced ``round_sync`` pulse

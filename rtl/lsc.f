@@ -21,6 +21,9 @@ rtl/lsc_sched_pkg.sv
 rtl/lsc_sched_cadence.sv
 rtl/lsc_sched_push.sv
 rtl/lsc_sched_queue.sv
+rtl/lsc_sched_order.sv
+rtl/lsc_sched_xlink.sv
+rtl/lsc_sched_request.sv
 rtl/lsc_sched_grant.sv
 rtl/lsc_sched_mask.sv
 rtl/lsc_sched.sv
@@ -28,6 +31,7 @@ rtl/lsc_ingest_bank.sv
 rtl/lsc_ingest_events.sv
 rtl/lsc_ingest.sv
 rtl/lsc_bmap.sv
+rtl/lsc_parity_xlink.sv
 rtl/lsc_parity.sv
 rtl/lsc_commit_otab.sv
 rtl/lsc_commit.sv
