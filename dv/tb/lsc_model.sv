@@ -361,6 +361,7 @@ package lsc_model_pkg;
     int open_merge_context[NumPatches];
     bit open_merge[NumPatches];
     bit open_merge_cross[NumPatches];
+    logic [4:0] open_merge_link[NumPatches];
 
     // Commit
     op_t ops[int];
@@ -730,11 +731,17 @@ package lsc_model_pkg;
       raise(IrqLink);
     endfunction
 
+    // The beats of one decision queue in tag order
     function void send_control(int l, int kind, int tag, bit epoch, int value);
       control_expect_t expected;
-      expected.beat   = link_control(kind, tag, epoch, value);
+      int at;
+      expected.beat = link_control(kind, tag, epoch, value);
       expected.queued = cycle;
-      control_expect[l].push_back(expected);
+      at = control_expect[l].size();
+      while (at > 0 && control_expect[l][at-1].queued == cycle
+             && int'(control_expect[l][at-1].beat[27:26]) > tag)
+      at--;
+      control_expect[l].insert(at, expected);
       trace($sformatf("%s link control beat %08h due", link_name(l), expected.beat));
     endfunction
 
@@ -758,7 +765,22 @@ package lsc_model_pkg;
             report($sformatf("%s link sends %08h", link_name(l), sample.link_tx_data[l]));
           else if (sample.link_tx_data[l][31]) check_control_tx(l, sample.link_tx_data[l]);
           else check_report_tx(l, sample.link_tx_data[l]);
-        end
+        end else if (sample.link_tx_data[l] !== '0)
+          report(
+              $sformatf(
+              "%s link tx_data is %08h while tx_valid is low", link_name(l), sample.link_tx_data[l]
+              ));
+
+        // A control beat leaves in the first cycle without a report beat
+        if (cycle != hello_cycle && control_expect[l].size() > 0
+            && control_expect[l][0].queued < cycle && !(sample.link_tx_valid[l] === 1'b1))
+          report($sformatf(
+                 "%s link is idle while control beat %08h is due",
+                 link_name(
+                     l
+                 ),
+                 control_expect[l][0].beat
+                 ));
 
         // Control beats queued at phase 0 reach the neighbor by the end of phase 9
         while (control_expect[l].size() > 0 && cycle > control_expect[l][0].queued + 8) begin
@@ -796,26 +818,23 @@ package lsc_model_pkg;
     endfunction
 
     function void check_control_tx(int l, logic [31:0] beat);
-      int found;
-      string due;
-      found = -1;
-      due   = "";
-      for (int i = 0; i < control_expect[l].size(); i++) begin
-        due = {due, $sformatf(" %08h", control_expect[l][i].beat)};
-        if (found < 0 && control_expect[l][i].queued == control_expect[l][0].queued
-            && control_expect[l][i].beat == beat)
-          found = i;
-      end
-      if (found < 0) begin
-        report(
-            $sformatf(
-            "%s link sends control beat %08h, due:%s", link_name(l), beat, due == "" ? " none" : due
-            ));
+      if (control_expect[l].size() == 0 || control_expect[l][0].queued >= cycle
+          || control_expect[l][0].beat != beat) begin
+        report($sformatf(
+               "%s link sends control beat %08h, expected %s",
+               link_name(
+                   l
+               ),
+               beat,
+               control_expect[l].size() > 0 && control_expect[l][0].queued < cycle ? $sformatf(
+                   "%08h", control_expect[l][0].beat
+               ) : "none"
+               ));
         return;
       end
       trace($sformatf("%s link control beat %08h sent", link_name(l), beat));
       controls_checked++;
-      control_expect[l].delete(found);
+      void'(control_expect[l].pop_front());
     endfunction
 
     // Latest cycle in which the next report of a tag may show on the link
@@ -925,10 +944,11 @@ package lsc_model_pkg;
     function void receive(int l, logic [31:0] beat);
       int kind, tag, value;
       bit epoch;
-      if (hello_cycle == Never || cycle <= hello_cycle + 16) begin
-        if (beat == HelloBeat) take_hello(l);
-        return;
-      end
+      bit quiet;
+
+      // Malformed beats count in any cycle. Others received in the 16 cycles
+      // from the end of reset are dropped, except HELLO.
+      quiet = hello_cycle == Never || cycle <= hello_cycle + 15;
       if ($isunknown(beat)) begin
         link_error(l, "unknown bits");
         return;
@@ -938,6 +958,7 @@ package lsc_model_pkg;
           link_error(l, "report beat with bits 30:24 set");
           return;
         end
+        if (quiet) return;
         for (int t = 0; t < NumLinkTags; t++) if (beat[6*t]) owner_report(l, t, beat[6*t+:6]);
         return;
       end
@@ -951,6 +972,7 @@ package lsc_model_pkg;
         link_error(l, $sformatf("malformed control beat %08h", beat));
         return;
       end
+      if (quiet && kind != LinkHello) return;
       case (kind)
         LinkReady: begin
           if (pairings[l][tag].role == RolePartner && pairings[l][tag].step != PairIdle)
@@ -1005,18 +1027,17 @@ package lsc_model_pkg;
       pairing_t pairing;
       pairing = pairings[l][t];
       if (pairing.role != RoleOwner || pairing.step == PairIdle || field[1] != pairing.epoch) begin
-        if (last_epoch_valid[l][t] && field[1] == last_epoch[l][t]) return;
-        link_error(l, $sformatf("report of tag %0d with no pairing", t));
+        trace($sformatf("report of tag %0d with no pairing of its epoch dropped", t));
         return;
       end
       k = pairing.reports_taken;
       m = k < pairing.length ? pairing.first + k : pairing.split_round;
       if (k > pairing.length || m == Never || round_start(m) > cycle) begin
-        link_error(l, $sformatf("report of tag %0d before its round", t));
+        trace($sformatf("report of tag %0d before its round dropped", t));
         return;
       end
       if (field[2] != (k == pairing.length) || field[3] != (k == 0 || k == pairing.length)) begin
-        link_error(l, $sformatf("report of tag %0d with split or partial wrong", t));
+        trace($sformatf("report of tag %0d with split or partial wrong dropped", t));
         return;
       end
       pairings[l][t].reports_taken++;
@@ -1039,8 +1060,8 @@ package lsc_model_pkg;
       if (!has_report) begin
         trace($sformatf("round %0d of tag %0d settled erased at its timeout", k, t));
         ops[id].unreliable = 1'b1;
+        count(CntLinkErr);
         raise(IrqLink);
-        link_count_loose = 1'b1;
       end else begin
         trace($sformatf("round %0d of tag %0d settled, parity %0d erased %0d", k, t, parity, erased
               ));
@@ -1057,6 +1078,7 @@ package lsc_model_pkg;
       end
     endfunction
 
+    // Rounds settle in order, so a round waits for the timeout of an older one
     function void settle_timeouts();
       if (!running) return;
       for (int l = 0; l < NumLinks; l++)
@@ -1064,10 +1086,11 @@ package lsc_model_pkg;
         if (pairings[l][t].role != RoleOwner || pairings[l][t].step < PairStarted) continue;
         for (int k = 0; k <= pairings[l][t].length; k++) begin
           longint m;
-          if (pairings[l][t].role != RoleOwner || pairings[l][t].settled[k]) continue;
+          if (pairings[l][t].role != RoleOwner) break;
+          if (pairings[l][t].settled[k]) continue;
           m = k < pairings[l][t].length ? pairings[l][t].first + k : pairings[l][t].split_round;
-          if (m != Never && cycle >= close_cycle_of(m) + link_timeout_active)
-            owner_settle(l, t, k, 1'b0, 1'b0, 1'b1);
+          if (m == Never || cycle < close_cycle_of(m) + link_timeout_active) break;
+          owner_settle(l, t, k, 1'b0, 1'b0, 1'b1);
         end
       end
     endfunction
@@ -1517,20 +1540,19 @@ package lsc_model_pkg;
       two_patch = opcode == OpMergeZz || opcode == OpMergeXx || opcode == OpSplit;
       crossing = two_patch && role != RoleLocal;
 
-      // Bad field. A cross-instance merge or split names patch A only.
+      // Bad field. A cross-instance merge or split names patch A only, and
+      // a partner's byproduct is ignored.
       if (opcode > OpCond) return RefuseBadField;
+      if (two_patch && role == 3) return RefuseBadField;
       if (two_patch && !crossing) begin
         if (a == b) return RefuseBadField;
         if (target != a && target != b) return RefuseBadField;
       end
-      if (crossing && target != a) return RefuseBadField;
+      if (crossing && role == RoleOwner && target != a) return RefuseBadField;
       if (opcode == OpMeasure && target != a) return RefuseBadField;
       if (opcode == OpIdle && word[15:0] == 0) return RefuseBadField;
       if (opcode == OpCond && !word[32] && word[31:28] == 0) return RefuseBadField;
       if (opcode == OpCond && word[35:33] == 3'd7) return RefuseBadField;
-
-      // Role 3 is the only role left unbuilt
-      if (two_patch && role == 3) return RefuseNotBuilt;
 
       // Sequence
       if (opcode == OpMergeZz || opcode == OpMergeXx) begin
@@ -1539,6 +1561,7 @@ package lsc_model_pkg;
         if (!open_merge[a]) return RefuseSequence;
         if (open_merge_context[a] != int'(word[53:52])) return RefuseSequence;
         if (crossing != open_merge_cross[a]) return RefuseSequence;
+        if (crossing && word[38:34] != open_merge_link[a]) return RefuseSequence;
         if (!crossing && !((open_merge_a[a] == a && open_merge_b[a] == b)
               || (open_merge_a[a] == b && open_merge_b[a] == a)))
           return RefuseSequence;
@@ -1618,6 +1641,7 @@ package lsc_model_pkg;
           open_merge_b[instr.patch_b] = instr.patch_b;
           open_merge_context[instr.patch_b] = instr.ctx;
           open_merge_cross[instr.patch_a] = instr.role != RoleLocal;
+          open_merge_link[instr.patch_a] = word[38:34];
         end
         OpSplit: begin
           open_merge[instr.patch_a] = 1'b0;
@@ -1790,14 +1814,27 @@ package lsc_model_pkg;
       return contexts[c].merge_open || contexts[c].pairing_hold || round_index < contexts[c].free_round;
     endfunction
 
-    // An older queued instruction names the context, optionally only a cross-instance one
-    function bit older_names_context(int seq, int c, bit cross_only);
+    // A merge or measure waits for an older queued merge or measure on its
+    // context when either of the two is cross-instance
+    function bit older_names_context(int seq, int c, bit crossing_self);
       foreach (instrs[s]) begin
         if (s >= seq) break;
         if (was_retired(s) || conds.exists(s)) continue;
-        if (!(instrs[s].opcode inside {OpMergeZz, OpMergeXx, OpSplit, OpMeasure})) continue;
-        if (cross_only && instrs[s].role == RoleLocal) continue;
+        if (!(instrs[s].opcode inside {OpMergeZz, OpMergeXx, OpMeasure})) continue;
+        if (!crossing_self && instrs[s].role == RoleLocal) continue;
         if (instrs[s].ctx == c) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A cross-instance merge waits for an older one queued on its link tag
+    function bit older_names_tag(int seq, int l, int t);
+      foreach (instrs[s]) begin
+        if (s >= seq) break;
+        if (was_retired(s) || conds.exists(s)) continue;
+        if (!(instrs[s].opcode inside {OpMergeZz, OpMergeXx}) || instrs[s].role == RoleLocal)
+          continue;
+        if (instrs[s].link == l && instrs[s].tag == t) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -1917,20 +1954,18 @@ package lsc_model_pkg;
       int p;
       pairing = pairings[instr.link][instr.tag];
       p = instr.patch_a;
-      if (instr.role == RolePartner) begin
-        if (instr.opcode == OpSplit)
-          return pairing.role == RolePartner && pairing.step == PairSplitGo;
-        if (pairing.step != PairIdle)
-          return pairing.role == RolePartner && pairing.seq == instr.seq;
-        return patch_free(p, k);
-      end
+
+      // A partner's split leaves with the pairing's split decision
+      if (instr.role == RolePartner)
+        return instr.opcode != OpSplit && pairing.step == PairIdle && patch_free(p, k);
       if (instr.opcode == OpSplit)
         return pairing.role == RoleOwner && pairing.step == PairStarted && patches[p].last <= k + 1;
       if (pairing.step != PairIdle || !ready_valid[instr.link][instr.tag]) return 1'b0;
       if (!patch_enable[p] || patches[p].hold >= 0 || patches[p].merged || patches[p].cross_held
           || patches[p].cross_start != Never)
         return 1'b0;
-      return patches[p].last <= k + 1;
+      if (patches[p].last <= k) return 1'b1;
+      return patches[p].last == k + 1 && patches[p].kind inside {KindRotate, KindWait};
     endfunction
 
     function int allocated_entries();
@@ -1944,6 +1979,7 @@ package lsc_model_pkg;
       start_cross_rounds(n);
       free_entries = NumEntries - allocated_entries();
       for (int c = 0; c < NumContexts; c++) context_taken[c] = 1'b0;
+      step_partners(n);
 
       // Requests, oldest first
       for (int p = 0; p < NumPatches; p++)
@@ -1970,7 +2006,7 @@ package lsc_model_pkg;
             if (free_entries > 0 && !context_open(
                     instr.ctx
                 ) && !context_taken[instr.ctx] && !older_names_context(
-                    instr.seq, instr.ctx, 1'b1
+                    instr.seq, instr.ctx, 1'b0
                 )) begin
               free_entries--;
               context_taken[instr.ctx] = 1'b1;
@@ -2031,6 +2067,52 @@ package lsc_model_pkg;
       end
     endfunction
 
+    // Partners repeat READY until GO, start after GO and split after SPLIT-GO
+    function void step_partners(longint n);
+      for (int l = 0; l < NumLinks; l++)
+      for (int t = 0; t < NumLinkTags; t++) begin
+        int p, c;
+        if (pairings[l][t].role != RolePartner) continue;
+        p = pairings[l][t].patch;
+        c = pairings[l][t].ctx;
+        case (pairings[l][t].step)
+          PairHeld: send_control(l, LinkReady, t, link_epoch[l][t], patch_dist[p]);
+          PairGoDecoded: begin
+            patches[p].cross_held = 1'b0;
+            patches[p].kind = KindMerge;
+            patches[p].first = n;
+            patches[p].last = n + pairings[l][t].length - 1;
+            patches[p].merged = 1'b1;
+            patches[p].merge_context = c;
+            patches[p].merge_action = pairings[l][t].action;
+            contexts[c].active_from = n;
+            contexts[c].active_to = Never;
+            pairings[l][t].step = PairStarted;
+            pairings[l][t].first = n;
+            trace($sformatf("partner merge of tag %0d starts in round %0d", t, round_number(n)));
+          end
+          PairSplitGo: begin
+            patches[p].kind = KindSplit;
+            patches[p].first = n;
+            patches[p].last = n;
+            patches[p].merged = 1'b0;
+            contexts[c].active_to = n;
+            contexts[c].free_round = n + 2;
+            pairings[l][t].step = PairSplit;
+            pairings[l][t].split_round = n;
+            if (patch_queue[p].size() > 0 && instrs.exists(
+                    patch_queue[p][0]
+                ) && instrs[patch_queue[p][0]].opcode == OpSplit &&
+                    instrs[patch_queue[p][0]].role == RolePartner) begin
+              retired.push_back(patch_queue[p][0]);
+              void'(patch_queue[p].pop_front());
+            end
+          end
+          default:  ;
+        endcase
+      end
+    endfunction
+
     function void grant_cross(instr_t instr, longint k);
       int l, t, p, c;
       longint n;
@@ -2040,58 +2122,29 @@ package lsc_model_pkg;
       c = instr.ctx;
       n = k + 1;
 
-      // Partner merge: READY, repeated while held, then the start after GO
-      if (instr.role == RolePartner && instr.opcode != OpSplit) begin
-        if (pairings[l][t].step == PairGoDecoded) begin
-          patches[p].cross_held = 1'b0;
-          patches[p].kind = KindMerge;
-          patches[p].first = n;
-          patches[p].last = n + pairings[l][t].length - 1;
-          patches[p].merged = 1'b1;
-          patches[p].merge_context = c;
-          patches[p].merge_action = pairings[l][t].action;
-          void'(patch_queue[p].pop_front());
-          retired.push_back(instr.seq);
-          contexts[c].active_from = n;
-          contexts[c].active_to = Never;
-          pairings[l][t].step = PairStarted;
-          pairings[l][t].first = n;
-          trace($sformatf("partner merge of tag %0d starts in round %0d", t, round_number(n)));
-        end else if (pairings[l][t].step == PairHeld) begin
-          send_control(l, LinkReady, t, link_epoch[l][t], patch_dist[p]);
-        end else if (!context_open(
-                c
-            ) && !context_taken[c] && !older_names_context(
-                instr.seq, c, 1'b0
-            )) begin
-          context_taken[c] = 1'b1;
-          contexts[c].pairing_hold = 1'b1;
-          patches[p].cross_held = 1'b1;
-          pairings[l][t] = idle_pairing();
-          pairings[l][t].step = PairHeld;
-          pairings[l][t].role = RolePartner;
-          pairings[l][t].seq = instr.seq;
-          pairings[l][t].patch = p;
-          pairings[l][t].ctx = c;
-          pairings[l][t].action = instr.opcode == OpMergeZz ? ActMergeZz : ActMergeXx;
-          send_control(l, LinkReady, t, link_epoch[l][t], patch_dist[p]);
-        end
-        return;
-      end
-
-      // Partner split, decided after SPLIT-GO
+      // Partner merge: READY, and the merge leaves the queue
       if (instr.role == RolePartner) begin
-        c = pairings[l][t].ctx;
-        patches[p].kind = KindSplit;
-        patches[p].first = n;
-        patches[p].last = n;
-        patches[p].merged = 1'b0;
+        if (context_open(
+                c
+            ) || context_taken[c] || older_names_context(
+                instr.seq, c, 1'b1
+            ) || older_names_tag(
+                instr.seq, l, t
+            ))
+          return;
+        context_taken[c] = 1'b1;
+        contexts[c].pairing_hold = 1'b1;
+        patches[p].cross_held = 1'b1;
+        pairings[l][t] = idle_pairing();
+        pairings[l][t].step = PairHeld;
+        pairings[l][t].role = RolePartner;
+        pairings[l][t].seq = instr.seq;
+        pairings[l][t].patch = p;
+        pairings[l][t].ctx = c;
+        pairings[l][t].action = instr.opcode == OpMergeZz ? ActMergeZz : ActMergeXx;
         void'(patch_queue[p].pop_front());
         retired.push_back(instr.seq);
-        contexts[c].active_to = n;
-        contexts[c].free_round = n + 2;
-        pairings[l][t].step = PairSplit;
-        pairings[l][t].split_round = n;
+        send_control(l, LinkReady, t, link_epoch[l][t], patch_dist[p]);
         return;
       end
 
@@ -2101,7 +2154,9 @@ package lsc_model_pkg;
         if (free_entries <= 0 || context_open(
                 c
             ) || context_taken[c] || older_names_context(
-                instr.seq, c, 1'b0
+                instr.seq, c, 1'b1
+            ) || older_names_tag(
+                instr.seq, l, t
             ))
           return;
         if (ready_cycle[l][t] >= cycle) begin
