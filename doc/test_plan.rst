@@ -161,3 +161,63 @@ the record of which test reaches each one.
      - ``session_stale_record``
    * - A seam word missing in the third of five merge rounds
      - ``erasure_late_round``
+
+Cross-instance merges and back-to-back conditionals
+===================================================
+
+These tests run the two blocks linked, dut_a's east link to dut_b's west link,
+and the reference model predicts both ends. For a cross-instance merge it
+follows READY, GO and SPLIT-GO as they are seen on the link ports, predicts the
+partner's mask frames and reports and the owner's settlement, timeouts and
+outcome, and checks HELLO in the second cycle after every reset and the cycle in
+which every control beat leaves. It does not follow the cancel and break rules
+of a HELLO that finds a pairing, and it reports an error when a test reaches
+them. The stimulus draws the partner's half of every cross-instance parity and
+flips some of its results, and the owner's half then realizes the chosen
+outcome, so the decoder model returns the corrections of both halves.
+
+A monitor bound into every block measures, for each partial report that a
+block sends as partner, the edges from its last seam beat to the decode at the
+owner, which the link timing places one edge after the beat leaves. Every test
+prints the worst figure and fails above 7 edges, and it fails when a local
+seam parity measured by the checkers closes later than 4 edges.
+
+The model checks issue timing exactly in every test. A conditional's beat is
+due in the cycle after edge 2, where edge 1 is the commit that decides it or
+the edge that ends its first armed cycle, and it must be valid then or in the
+first later cycle in which the port is free of older beats. An older
+conditional that is due is never passed by a younger one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``cross_merge_zz``, ``cross_merge_xx``
+     - dut_a owns tag 0 with dut_b as partner, and dut_b owns tag 1 with dut_a
+       as partner, two pairings each, with outcome 1 and then 0. Each is
+       followed by its split, an S conditional on the merge, a non-Pauli
+       conditional on both IDs and a Pauli conditional. Both halves must merge
+       and split in the same rounds.
+   * - ``cross_partial_last``
+     - The partner's seam words of every parity round arrive after all of the
+       owner's words, at phase 30, 40 and 47 in turn.
+   * - ``cross_ops_mixed``
+     - Pairings on tags 0 and 1 in turn, with local merges, measures,
+       rotations, idles and conditionals on the other patches and contexts,
+       and 25% backpressure on every stream, over 150 rounds.
+   * - ``cross_issue_latency``
+     - Target (a). Every patch covers 128 slots, so every lane is busy. Context
+       0 merges and splits locally, contexts 1 to 3 hold long merges across
+       the boundary, and each split decides a burst of one to three non-Pauli
+       conditionals on the free patches 5 to 7. The test prints the
+       distribution of the edges from the deciding final record, or from
+       arming when that is later, to ``iss_tvalid``, and fails above 6 for the
+       first five of a burst.
+   * - ``cond_back_to_back``
+     - Five non-Pauli conditionals queued on one patch, the first decided by a
+       measure's commit, with some not taken.
+   * - ``cond_back_to_back_multi``, ``cond_back_to_back_pressure``
+     - Three conditionals on each of five patches, decided together by one
+       commit, without and with 50% backpressure on the issue port.
