@@ -1,6 +1,7 @@
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/lsc_tb_pkg.sv
+dv/tb/lsc_link_pkg.sv
 dv/tb/lsc_model.sv
 dv/tb/lsc_apb_bfm.sv
 dv/tb/lsc_lane_bfm.sv
