@@ -1,8 +1,1473 @@
 // Neighbor link tests
 
+import lsc_link_pkg::*;
+
+localparam int LinkStartRound = 100;
+
+typedef struct {
+  int id;
+  int patch;
+  bit split;
+  int from_frame;
+  bit done;
+} cross_op_t;
+
+// Beats on the wire between the blocks, 0 from dut_a to dut_b and 1 back
+logic [31:0] wire_beats[2][$];
+longint wire_cycles[2][$];
+bit wire_logging;
+
+cross_op_t cross_ops[NumBlocks][$];
+bit link_traffic_on[NumBlocks];
+int link_timeout_of[NumBlocks];
+int link_session[NumBlocks];
+
+task automatic link_note(input string text);
+  $display("%s: cycle %0d: %s", test_name, cycle, text);
+endtask
+
+//--------------------------------------------------------------------------
+// Cadence
+//--------------------------------------------------------------------------
+
+function automatic longint round_now(int side);
+  return model[side].round_index_of(cycle);
+endfunction
+
+function automatic int number_of(int side, longint index);
+  return model[side].round_number(index);
+endfunction
+
+function automatic longint index_of(int side, int number);
+  return longint'((number - model[side].start_round) & 16'hFFFF);
+endfunction
+
+// Cycle of a phase of a round number, phases past 63 run into the next round
+function automatic longint cycle_at(int side, int number, int phase);
+  return model[side].phase0_cycle + index_of(side, number) * RoundCycles + phase;
+endfunction
+
+function automatic int number_at(int side, longint at_cycle);
+  return number_of(side, model[side].round_index_of(at_cycle));
+endfunction
+
+function automatic int phase_at(int side, longint at_cycle);
+  return model[side].phase_of(at_cycle);
+endfunction
+
+task automatic wait_cycle(input longint at_cycle);
+  while (cycle < at_cycle) @(posedge clk);
+endtask
+
+task automatic wait_number(input int side, input int number, input int phase);
+  wait_cycle(cycle_at(side, number, phase));
+endtask
+
+//--------------------------------------------------------------------------
+// Wire log between the blocks
+//--------------------------------------------------------------------------
+
+task automatic take_wire(input int direction, input logic [31:0] beat);
+  link_beat_t d;
+  d = decode_beat(beat);
+  wire_beats[direction].push_back(beat);
+  wire_cycles[direction].push_back(cycle);
+  link_note($sformatf("%s sent %s", direction == 0 ? "dut_a" : "dut_b", beat_text(beat)));
+  if (!d.well_formed)
+    fail($sformatf(
+         "%s sent the malformed beat %08h: %s", direction == 0 ? "dut_a" : "dut_b", beat, d.problem
+         ));
+endtask
+
+task automatic log_wire();
+  if (wire_logging) return;
+  wire_logging = 1'b1;
+  fork
+    forever begin
+      @(posedge clk);
+      if (east_tx_valid[0] === 1'b1) take_wire(0, east_tx_data[0]);
+      if (west_tx_valid[1] === 1'b1) take_wire(1, west_tx_data[1]);
+    end
+  join_none
+endtask
+
+function automatic bit beat_is(logic [31:0] beat, int kind, int tag);
+  link_beat_t d;
+  d = decode_beat(beat);
+  if (kind < 0) return !d.control && (tag < 0 || d.reports[tag].valid);
+  return d.control && d.kind == kind && (tag < 0 || kind == KindHello || d.tag == tag);
+endfunction
+
+function automatic int wire_find(int direction, int kind, int tag, longint from_cycle);
+  for (int i = 0; i < wire_beats[direction].size(); i++)
+  if (wire_cycles[direction][i] >= from_cycle && beat_is(wire_beats[direction][i], kind, tag))
+    return i;
+  return -1;
+endfunction
+
+function automatic int wire_count(int direction, int kind, int tag, longint from_cycle,
+                                  longint to_cycle);
+  int n;
+  n = 0;
+  for (int i = 0; i < wire_beats[direction].size(); i++)
+  if (wire_cycles[direction][i] >= from_cycle && wire_cycles[direction][i] <= to_cycle && beat_is(
+          wire_beats[direction][i], kind, tag
+      ))
+    n++;
+  return n;
+endfunction
+
+// Wait for a beat and give its cycle, or -1 after the given rounds
+task automatic wait_wire(input int direction, input int kind, input int tag,
+                         input longint from_cycle, input int rounds, input string what,
+                         output longint at_cycle);
+  int index;
+  longint limit;
+  limit = cycle + rounds * RoundCycles;
+  index = wire_find(direction, kind, tag, from_cycle);
+  while (index < 0 && cycle < limit) begin
+    @(negedge clk);
+    index = wire_find(direction, kind, tag, from_cycle);
+  end
+  at_cycle = index < 0 ? -1 : wire_cycles[direction][index];
+  if (index < 0) fail($sformatf("no %s within %0d rounds", what, rounds));
+  else link_note($sformatf("%s seen in cycle %0d", what, at_cycle));
+endtask
+
+//--------------------------------------------------------------------------
+// Traffic
+//--------------------------------------------------------------------------
+
+// Words that a mask frame seen at the sequencer port expects
+function automatic logic [NumWords-1:0] frame_words(int side, int number);
+  int index;
+  index = mask_frame_of(side, number);
+  if (index < 0) return '0;
+  return slot_words(mask_slots(side, index));
+endfunction
+
+// Readout of one round. Every word that the block's own mask expects is sent,
+// because the reference model may not plan the seam of a cross-instance merge.
+task automatic link_send_readout(input int side, input longint index);
+  round_plan_t plan;
+  logic [NumSlots-1:0] data;
+  logic [15:0] results[NumWords];
+  logic [NumWords-1:0] expected;
+  readout_hook_t hook;
+  logic [63:0] bulk;
+  int tag;
+  longint first_cycle;
+  model[side].plan_of(index, plan);
+  expected = plan.expected | frame_words(side, number_of(side, index));
+  if (expected == 0) return;
+  for (int w = 0; w < NumWords; w++) data[16*w+:16] = 16'(rng_next(rng[side]));
+
+  // Realize the outcome of every local operation in its parity round
+  for (int c = 0; c < NumContexts; c++) begin
+    int id;
+    id = plan.parity_id[c];
+    if (id < 0 || !intents[side][id].valid || intents[side][id].realized) continue;
+    if ((^(data & plan.context_mask[c])) != intents[side][id].outcome)
+      data = flip_one(side, data, plan.context_mask[c]);
+    for (int f = 0; f < intents[side][id].flips; f++)
+    data = flip_one(side, data, plan.context_mask[c]);
+    intents[side][id].realized = 1'b1;
+  end
+  for (int w = 0; w < NumWords; w++) results[w] = data[16*w+:16];
+
+  hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
+  if (hooks[side].exists(index)) hook = hooks[side][index];
+  tag  = number_of(side, index) & 255;
+  bulk = expected & ~hook.skip & ~hook.late & ~hook.at_edge;
+  send_words(side, tag, bulk, results);
+
+  // Place held-back words at the deadline edge or later
+  first_cycle = model[side].phase0_cycle + (index + 1) * RoundCycles;
+  for (int w = 0, lane = 0; w < NumWords; w++)
+    if ((hook.at_edge[w] || hook.late[w]) && expected[w]) begin
+      queue_beat_at(
+          side, lane, readout_beat(tag, w, results[w]),
+          first_cycle + model[side].deadline_active + (hook.at_edge[w] ? -1 : hook.late_phase));
+      lane = (lane + 1) % NumReadoutLanes;
+    end
+  wait_lanes(side);
+endtask
+
+// Restart from round 2 of every new cadence, and keep still while stopped
+task automatic link_readout_driver(input int side);
+  longint sent, cadence;
+  sent = 0;
+  cadence = -1;
+  forever begin
+    longint k;
+    @(negedge clk);
+    if (!model[side].started || !link_traffic_on[side]) continue;
+    if (model[side].phase0_cycle != cadence) begin
+      cadence = model[side].phase0_cycle;
+      sent = 0;
+    end
+    k = model[side].round_index_of(cycle);
+    if (k < 2 || k - 1 <= sent || model[side].phase_of(cycle) != 1) continue;
+    sent = k - 1;
+    link_send_readout(side, k - 1);
+  end
+endtask
+
+// A cross-instance operation takes its final record in mid-round of its
+// first round, once the mask frame shows it started
+task automatic cross_record_sender(input int side);
+  forever begin
+    int phase, number, index;
+    @(negedge clk);
+    if (!model[side].started || cycle < model[side].phase0_cycle) continue;
+    phase = phase_at(side, cycle);
+    if (phase < 10 || phase > 40) continue;
+    number = number_at(side, cycle);
+    index  = mask_frame_of(side, number);
+    if (index < 0) continue;
+    for (int i = 0; i < cross_ops[side].size(); i++) begin
+      int action;
+      if (cross_ops[side][i].done || index < cross_ops[side][i].from_frame) continue;
+      action = action_in(side, index, cross_ops[side][i].patch);
+      if (cross_ops[side][i].split ? action != ActSplit : action != ActMergeZz) continue;
+      queue_record(side, correction(cross_ops[side][i].id, 1'b1, 1'b0, 1'b0, 1'b0, session_of[side]
+                   ));
+      cross_ops[side][i].done = 1'b1;
+      link_note($sformatf(
+                "block %0d: final record of cross-instance ID %0d sent", side, cross_ops[side][i].id
+                ));
+    end
+  end
+endtask
+
+function automatic void add_cross_op(int side, int id, int patch, bit split);
+  cross_op_t op;
+  op.id = id;
+  op.patch = patch;
+  op.split = split;
+  op.from_frame = mask_frame_count(side);
+  op.done = 1'b0;
+  cross_ops[side].push_back(op);
+endfunction
+
+function automatic void forget_cross_ops(int side);
+  for (int i = 0; i < cross_ops[side].size(); i++) cross_ops[side][i].done = 1'b1;
+endfunction
+
+task automatic link_traffic(input int side);
+  link_traffic_on[side] = 1'b1;
+  fork
+    link_readout_driver(side);
+    decoder_model(side);
+    record_sender(side);
+    cross_record_sender(side);
+  join_none
+endtask
+
+//--------------------------------------------------------------------------
+// Setup
+//--------------------------------------------------------------------------
+
+task automatic link_configure(input int side, input int start_round, input int deadline,
+                              input int timeout);
+  link_session[side]++;
+  configure(side, start_round, deadline, 8'h40 + 8'(16 * side) + 8'(link_session[side]));
+  standard_layout(side);
+  write_reg(side, RegLinkTimeout, 32'(timeout));
+  link_timeout_of[side] = timeout;
+endtask
+
+task automatic set_neighbor_cadence();
+  neighbor_w.set_cadence(model[0].phase0_cycle, deadline_of[0]);
+  neighbor_e.set_cadence(model[1].phase0_cycle, deadline_of[1]);
+endtask
+
+// Both blocks on one pulse, with the same round numbers
+task automatic link_start(input int deadline_a = 48, input int deadline_b = 48,
+                          input int timeout = 16);
+  link_configure(0, LinkStartRound, deadline_a, timeout);
+  link_configure(1, LinkStartRound, deadline_b, timeout);
+  for (int side = 0; side < NumBlocks; side++) begin
+    set_pressure(side, 0);
+    link_traffic(side);
+  end
+  log_wire();
+  start_blocks();
+  set_neighbor_cadence();
+endtask
+
+// Start one block again beside the other, on the other's round numbers
+task automatic link_restart(input int side, input int deadline, input int timeout);
+  int other, number;
+  other = 1 - side;
+  link_note($sformatf("restarting block %0d", side));
+  forget_cross_ops(side);
+  pending_records[side].delete();
+  for (int id = 0; id < NumIds; id++) intents[side][id].valid = 1'b0;
+  link_configure(side, 0, deadline, timeout);
+  while (!(timebase.phase >= 4 && timebase.phase <= 40)) @(negedge clk);
+  number = number_of(other, round_now(other) + 1);
+  write_reg(side, RegStartRound, 32'(number));
+  write_reg(side, RegCtrl, {16'h0, 8'(session_of[side]), 8'h03});
+  while (!model[side].started) @(posedge clk);
+  while (cycle < model[side].phase0_cycle) @(posedge clk);
+  if ((model[side].phase0_cycle - model[other].phase0_cycle) % RoundCycles != 0)
+    fail($sformatf("block %0d restarted out of phase with block %0d", side, other));
+  if (number_of(side, 0) != number_at(other, cycle))
+    fail($sformatf(
+         "block %0d restarted at round %0d while block %0d runs round %0d",
+         side,
+         number_of(
+             side, 0
+         ),
+         other,
+         number_at(
+             other, cycle
+         )
+         ));
+  link_note($sformatf("block %0d runs again from round %0d", side, number_of(side, 0)));
+  link_traffic_on[side] = 1'b1;
+  set_neighbor_cadence();
+endtask
+
+// Hold a reset over a window of cycles: low at the edge that ends the first
+// cycle, high from the edge that ends the release cycle on
+task automatic reset_window(input int side, input longint low_cycle, input longint release_cycle);
+  while (cycle < low_cycle) @(negedge clk);
+  link_note($sformatf("block %0d enters reset", side));
+  link_traffic_on[side] = 1'b0;
+  forget_cross_ops(side);
+  if (side == 0) rst_n_a = 1'b0;
+  else rst_n_b = 1'b0;
+  while (cycle < release_cycle) @(negedge clk);
+  if (side == 0) rst_n_a = 1'b1;
+  else rst_n_b = 1'b1;
+  link_note($sformatf(
+            "block %0d leaves reset, cycle %0d is its first cycle after reset", side, cycle));
+endtask
+
+//--------------------------------------------------------------------------
+// Pairings
+//--------------------------------------------------------------------------
+
+function automatic int link_of(int side);
+  return side == 0 ? LinkEast : LinkWest;
+endfunction
+
+task automatic push_cross(input int side, input int opcode, input int patch, input int ctx,
+                          input int id, input int role, input int tag);
+  push(side, cross_word(
+       opcode, patch, ctx, id, role, link_of(side), tag, opcode == OpSplit ? PauliZ : PauliX));
+  if (role == RoleOwner) add_cross_op(side, id, patch, opcode == OpSplit);
+endtask
+
+// A merge and its split on both ends of the link between the blocks
+task automatic push_pair(input int owner, input int tag, input int owner_patch, input int owner_ctx,
+                         input int partner_patch, input int partner_ctx, input int merge_id,
+                         input int partner_id, input bit with_split = 1'b1);
+  int partner;
+  partner = 1 - owner;
+  link_note($sformatf(
+            "pushing merge %0d on tag %0d, owner block %0d patch %0d, partner patch %0d",
+            merge_id,
+            tag,
+            owner,
+            owner_patch,
+            partner_patch
+            ));
+  push_cross(owner, OpMergeZz, owner_patch, owner_ctx, merge_id, RoleOwner, tag);
+  if (with_split) push_cross(owner, OpSplit, owner_patch, owner_ctx, merge_id + 1, RoleOwner, tag);
+  push_cross(partner, OpMergeZz, partner_patch, partner_ctx, partner_id, RolePartner, tag);
+  push_cross(partner, OpSplit, partner_patch, partner_ctx, partner_id + 1, RolePartner, tag);
+endtask
+
+//--------------------------------------------------------------------------
+// Checks
+//--------------------------------------------------------------------------
+
+task automatic read_outcome(input int side, input int id, output logic [31:0] data);
+  read_reg(side, RegOutcome + 12'(4 * id), data);
+endtask
+
+// Wait for a commit. Unreliable of -1 takes either value.
+task automatic expect_commit(input int side, input int id, input int unreliable, input int rounds,
+                             input string what);
+  logic [31:0] data;
+  longint limit;
+  limit = cycle + rounds * RoundCycles;
+  read_outcome(side, id, data);
+  while (data[1] !== 1'b1 && cycle < limit) begin
+    wait_cycles(24);
+    read_outcome(side, id, data);
+  end
+  for (int i = 0; i < cross_ops[side].size(); i++)
+    if (cross_ops[side][i].id == id) cross_ops[side][i].done = 1'b1;
+  if (data[1] !== 1'b1) begin
+    fail($sformatf("block %0d: %s, ID %0d, not committed within %0d rounds", side, what, id, rounds
+         ));
+    return;
+  end
+  link_note($sformatf(
+            "block %0d: %s, ID %0d, committed with outcome %0d, unreliable %0d",
+            side,
+            what,
+            id,
+            data[2],
+            data[3]
+            ));
+  if (unreliable >= 0 && data[3] !== 1'(unreliable))
+    fail($sformatf(
+         "block %0d: %s, ID %0d, committed with unreliable %0d, expected %0d",
+         side,
+         what,
+         id,
+         data[3],
+         unreliable
+         ));
+endtask
+
+// A retired merge or split commits at once as unreliable with outcome 0
+task automatic expect_retired(input int side, input int id, input int rounds, input string what);
+  logic [31:0] data;
+  expect_commit(side, id, 1, rounds, what);
+  read_outcome(side, id, data);
+  if (data[1] === 1'b1 && data[2] !== 1'b0)
+    fail($sformatf("block %0d: %s, ID %0d, retired with outcome 1", side, what, id));
+endtask
+
+task automatic read_link_errors(input int side, output int count, output bit cause);
+  logic [31:0] data;
+  read_reg(side, RegCntLinkErr, data);
+  count = int'(data[15:0]);
+  read_reg(side, RegIrqStatus, data);
+  cause = data[IrqLink];
+endtask
+
+// Count of -1 takes any count, cause of -1 either value
+task automatic expect_link_errors(input int side, input int count, input int cause,
+                                  input string when);
+  int seen_count;
+  bit seen_cause;
+  read_link_errors(side, seen_count, seen_cause);
+  if (count >= 0 && seen_count != count)
+    fail($sformatf("block %0d: CNT_LINK_ERR is %0d %s, expected %0d", side, seen_count, when, count
+         ));
+  if (cause >= 0 && seen_cause != 1'(cause))
+    fail($sformatf("block %0d: link cause is %0d %s, expected %0d", side, seen_cause, when, cause));
+endtask
+
+task automatic clear_link_cause(input int side);
+  write_reg(side, RegIrqStatus, 32'(1 << IrqLink));
+endtask
+
+// First round from a round number on in which a patch shows an action
+function automatic int first_action(int side, int patch, int action, int from_number);
+  for (int i = 0; i < mask_frame_count(side); i++) begin
+    int number;
+    number = int'(mask_frame_beat(side, i, 0) [15:0]);
+    if (number >= from_number && action_in(side, i, patch) == action) return number;
+  end
+  return -1;
+endfunction
+
+function automatic int action_rounds(int side, int patch, int action, int from_number,
+                                     int to_number);
+  int n;
+  n = 0;
+  for (int i = 0; i < mask_frame_count(side); i++) begin
+    int number;
+    number = int'(mask_frame_beat(side, i, 0) [15:0]);
+    if (number >= from_number && number <= to_number && action_in(side, i, patch) == action) n++;
+  end
+  return n;
+endfunction
+
+// Merge rounds and the split round of a pairing on both blocks
+task automatic expect_same_rounds(input int patch_a, input int patch_b, input int from_number,
+                                  input int length, input string what);
+  int first_a, first_b, split_a, split_b;
+  first_a = first_action(0, patch_a, ActMergeZz, from_number);
+  first_b = first_action(1, patch_b, ActMergeZz, from_number);
+  split_a = first_action(0, patch_a, ActSplit, from_number);
+  split_b = first_action(1, patch_b, ActSplit, from_number);
+  link_note($sformatf(
+            "%s: dut_a merges from round %0d and splits in %0d, dut_b from %0d and %0d",
+            what,
+            first_a,
+            split_a,
+            first_b,
+            split_b
+            ));
+  if (first_a < 0 || first_a != first_b || split_a != split_b)
+    fail($sformatf("%s: the blocks do not run the merge in the same rounds", what));
+  if (length > 0 && first_a >= 0 && split_a != first_a + length)
+    fail($sformatf(
+         "%s: split in round %0d after a merge from round %0d, expected %0d merge rounds",
+         what,
+         split_a,
+         first_a,
+         length
+         ));
+  if (length > 0 && first_a >= 0 && action_rounds(
+          0, patch_a, ActMergeZz, first_a, first_a + length - 1
+      ) != length)
+    fail($sformatf("%s: dut_a does not merge for %0d rounds", what, length));
+endtask
+
+task automatic link_wrap_up();
+  for (int side = 0; side < NumBlocks; side++)
+    if (neighbor_errors(side) > 0)
+      fail($sformatf(
+           "the neighbor model of block %0d reported %0d errors", side, neighbor_errors(side)));
+  fork
+    final_checks(0);
+    final_checks(1);
+  join
+endtask
+
+function automatic int neighbor_errors(int side);
+  return side == 0 ? neighbor_w.errors : neighbor_e.errors;
+endfunction
+
+function automatic bit beat_epoch(logic [31:0] beat);
+  link_beat_t d;
+  d = decode_beat(beat);
+  return d.epoch;
+endfunction
+
+function automatic int beat_value(logic [31:0] beat);
+  link_beat_t d;
+  d = decode_beat(beat);
+  return d.value;
+endfunction
+
+function automatic int wire_any(int direction, longint from_cycle, longint to_cycle);
+  int n;
+  n = 0;
+  for (int i = 0; i < wire_cycles[direction].size(); i++)
+  if (wire_cycles[direction][i] >= from_cycle && wire_cycles[direction][i] <= to_cycle) n++;
+  return n;
+endfunction
+
+// HELLO alone in the second cycle after a reset, and nothing in the first
+task automatic expect_hello(input int direction, input longint released);
+  int index;
+  index = -1;
+  for (int i = 0; i < wire_cycles[direction].size(); i++)
+    if (index < 0 && wire_cycles[direction][i] >= released) index = i;
+  if (index < 0 || wire_cycles[direction][index] != released + 1 || !beat_is(
+          wire_beats[direction][index], KindHello, 0
+      ))
+    fail($sformatf(
+         "%s did not send HELLO in the second cycle after its reset",
+         direction == 0 ? "dut_a" : "dut_b"
+         ));
+endtask
+
+//--------------------------------------------------------------------------
+// Stale READY must not pair the next merge on its tag
+//--------------------------------------------------------------------------
+
+task automatic link_stale_ready_test();
+  longint go_1, go_2, ready_new;
+  int go_round_1, go_round_2, start_1, start_2;
+  link_start();
+  push_pair(0, 0, 0, 0, 2, 1, 1, 201);
+  push_pair(0, 0, 0, 0, 2, 1, 3, 203);
+
+  // First pairing, and the repeated READY that crosses its GO
+  wait_wire(0, KindGo, 0, 0, 8, "GO of M1", go_1);
+  if (go_1 < 0) return;
+  go_round_1 = number_at(0, go_1);
+  if (wire_count(1, KindReady, 0, cycle_at(0, go_round_1, 0), go_1 + 8) == 0)
+    fail("dut_b sent no READY in the round of the GO of M1, so no stale READY crossed it");
+  for (int i = 0; i < wire_beats[1].size(); i++)
+    if (wire_cycles[1][i] < go_1 && beat_is(
+            wire_beats[1][i], KindReady, 0
+        ) && beat_epoch(
+            wire_beats[1][i]
+        ) != 1'b0)
+      fail("a READY of M1 carries epoch 1");
+
+  // Second pairing, which needs a READY of the toggled epoch
+  wait_wire(0, KindGo, 0, go_1 + 1, 20, "GO of M3", go_2);
+  if (go_2 < 0) return;
+  go_round_2 = number_at(0, go_2);
+  if (beat_epoch(wire_beats[0][wire_find(0, KindGo, 0, go_2)]) != 1'b1)
+    fail("the GO of M3 does not carry epoch 1");
+  ready_new = -1;
+  for (int i = 0; i < wire_beats[1].size(); i++)
+    if (ready_new < 0 && wire_cycles[1][i] > go_1 && wire_cycles[1][i] < go_2 && beat_is(
+            wire_beats[1][i], KindReady, 0
+        ) && beat_epoch(
+            wire_beats[1][i]
+        ))
+      ready_new = wire_cycles[1][i];
+  if (ready_new < 0) fail("dut_a sent the GO of M3 before any READY of epoch 1");
+  else link_note($sformatf("READY of epoch 1 for M3 in cycle %0d", ready_new));
+
+  expect_commit(0, 1, 0, 20, "M1");
+  expect_commit(0, 2, 0, 20, "split of M1");
+  expect_commit(0, 3, 0, 20, "M3");
+  expect_commit(0, 4, 0, 20, "split of M3");
+  start_1 = first_action(0, 0, ActMergeZz, go_round_1);
+  start_2 = first_action(0, 0, ActMergeZz, go_round_2);
+  if (start_1 != go_round_1 + 2) fail("M1 did not start two rounds after its GO");
+  if (start_2 != go_round_2 + 2) fail("M3 did not start two rounds after its GO");
+  expect_same_rounds(0, 2, go_round_1, 3, "M1");
+  expect_same_rounds(0, 2, go_round_2, 3, "M3");
+  expect_link_errors(0, 0, 0, "after two pairings");
+  expect_link_errors(1, 0, 0, "after two pairings");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Merges in both directions on one context
+//--------------------------------------------------------------------------
+
+task automatic link_shared_context_order_test();
+  longint go_1, go_2;
+  int split_1_a, split_1_b, start_2_a, start_2_b;
+  link_start();
+
+  // M1 owned by dut_a on tag 0, M2 owned by dut_b on tag 1, context 0 on both
+  push_cross(0, OpMergeZz, 1, 0, 11, RoleOwner, 0);
+  push_cross(0, OpSplit, 1, 0, 12, RoleOwner, 0);
+  push_cross(0, OpMergeZz, 2, 0, 213, RolePartner, 1);
+  push_cross(0, OpSplit, 2, 0, 214, RolePartner, 1);
+  push_cross(1, OpMergeZz, 1, 0, 211, RolePartner, 0);
+  push_cross(1, OpSplit, 1, 0, 212, RolePartner, 0);
+  push_cross(1, OpMergeZz, 2, 0, 21, RoleOwner, 1);
+  push_cross(1, OpSplit, 2, 0, 22, RoleOwner, 1);
+
+  wait_wire(0, KindGo, 0, 0, 10, "GO of M1", go_1);
+  wait_wire(1, KindGo, 1, 0, 40, "GO of M2", go_2);
+  if (go_1 < 0 || go_2 < 0) return;
+  expect_commit(0, 11, 0, 20, "M1");
+  expect_commit(0, 12, 0, 20, "split of M1");
+  expect_commit(1, 21, 0, 20, "M2");
+  expect_commit(1, 22, 0, 20, "split of M2");
+
+  // M1 first, then M2, on both blocks
+  split_1_a = first_action(0, 1, ActSplit, LinkStartRound);
+  split_1_b = first_action(1, 1, ActSplit, LinkStartRound);
+  start_2_a = first_action(0, 2, ActMergeZz, LinkStartRound);
+  start_2_b = first_action(1, 2, ActMergeZz, LinkStartRound);
+  link_note($sformatf("M1 splits in round %0d, M2 starts in round %0d", split_1_a, start_2_a));
+  if (split_1_a < 0 || start_2_a <= split_1_a || start_2_b <= split_1_b)
+    fail("M2 did not start after the split of M1");
+  expect_same_rounds(1, 1, LinkStartRound, 5, "M1");
+  expect_same_rounds(2, 2, split_1_a, 3, "M2");
+
+  // A partner is held at most two rounds without GO
+  if (wire_count(1, KindReady, 0, 0, go_1) > 2)
+    fail($sformatf(
+         "dut_b sent %0d READY beats for M1 before its GO", wire_count(1, KindReady, 0, 0, go_1)));
+  if (wire_count(0, KindReady, 1, 0, go_2) > 2)
+    fail($sformatf(
+         "dut_a sent %0d READY beats for M2 before its GO", wire_count(0, KindReady, 1, 0, go_2)));
+  expect_link_errors(0, 0, 0, "after both merges");
+  expect_link_errors(1, 0, 0, "after both merges");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Commit entry reserved by SPLIT-GO
+//--------------------------------------------------------------------------
+
+task automatic link_split_entry_reserved_test();
+  int measures, split_go_round, probe_round;
+  longint split_go;
+  link_start();
+
+  // The merge first, then fifteen measures whose records are held back
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  for (int i = 0; i < 15; i++) begin
+    push(0, instr_measure(1 + i % 7, 0, 1 + i % 3, 40 + i, 1 + i % 7, PauliX));
+    intend(0, 40 + i, 1'(draw(0, 2)), 0, 1'b0, 1'b0, 1, 1, 1000);
+  end
+  expect_commit(0, 1, 0, 30, "merge");
+
+  // Wait until every measure holds its entry and its context has closed
+  measures = 0;
+  for (int wait_rounds = 0; wait_rounds < 40 && measures < 15; wait_rounds++) begin
+    wait_cycles(RoundCycles);
+    measures = 0;
+    for (int p = 1; p < NumPatches; p++)
+    measures += action_rounds(0, p, ActMeasureZ, LinkStartRound, 65535);
+  end
+  if (measures < 15) begin
+    fail($sformatf("only %0d of 15 measures ran", measures));
+    return;
+  end
+  link_note("fifteen measures hold their commit entries, one entry is free");
+  wait_cycles(3 * RoundCycles);
+
+  // The split takes the last entry with SPLIT-GO, and a measure asks next
+  push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+  wait_wire(0, KindSplitGo, 0, 0, 4, "SPLIT-GO", split_go);
+  if (split_go < 0) return;
+  split_go_round = number_at(0, split_go);
+  push(0, instr_measure(1, 0, 1, 60, 1, PauliX));
+  intend(0, 60, 1'(draw(0, 2)), 0, 1'b0, 1'b0, 1, 1);
+  wait_number(0, split_go_round + 4, 10);
+  expect_action(0, split_go_round + 2, 0, ActSplit);
+  expect_action(1, split_go_round + 2, 0, ActSplit);
+  probe_round = first_action(0, 1, ActMeasureZ, split_go_round + 1);
+  if (probe_round >= 0)
+    fail($sformatf("the measure took the reserved entry and ran in round %0d", probe_round));
+
+  // Release the held records, and the measure runs once an entry is free
+  link_note("releasing the records of the fifteen measures");
+  for (int i = 0; i < 15; i++) begin
+    intents[0][40+i].delay_frames = 1;
+    if (intents[0][40+i].delay_left > 1) intents[0][40+i].delay_left = 1;
+  end
+  expect_commit(0, 2, 0, 20, "split");
+  expect_commit(0, 60, 0, 30, "measure behind the split");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// HELLO after the capture of the first merge round
+//--------------------------------------------------------------------------
+
+task automatic link_hello_after_capture_test();
+  longint ready, go, released;
+  int go_round;
+  link_start();
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201);
+  push(0, instr_measure(3, 0, 0, 30, 3, PauliX));
+  intend(0, 30, 1'(draw(0, 2)), 1, 1'b0, 1'b1, 2, 1);
+  wait_wire(1, KindReady, 0, 0, 4, "READY of dut_b", ready);
+  wait_wire(0, KindGo, 0, 0, 4, "GO of dut_a", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+
+  // HELLO reaches dut_a in phase 10, after the capture in phase 1
+  released = cycle_at(0, go_round + 1, 8);
+  reset_window(1, cycle_at(0, go_round, 20), released);
+  wait_cycles(4);
+  expect_hello(1, released);
+
+  // The captured round runs, then the split
+  expect_commit(0, 1, 1, 20, "broken merge");
+  expect_commit(0, 2, 1, 20, "split of the broken merge");
+  expect_action(0, go_round + 2, 0, ActMergeZz);
+  expect_action(0, go_round + 3, 0, ActSplit);
+  expect_link_errors(0, -1, 1, "after the HELLO broke the merge");
+  expect_commit(0, 30, 0, 20, "measure on context 0");
+  if (first_action(0, 3, ActMeasureZ, LinkStartRound) <= go_round + 3)
+    fail("the measure took context 0 while the broken merge still used it");
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// GO sent into the reset or the quiet time of the partner
+//--------------------------------------------------------------------------
+
+task automatic link_go_into_reset_test();
+  link_start();
+  for (int pass = 0; pass < 2; pass++) begin
+    longint ready, go;
+    int ready_round, id, number;
+    id = 1 + 10 * pass;
+    link_note(pass == 0 ? "GO into the quiet time" : "GO into the reset");
+    push_pair(0, 0, 0, 0, 0, 0, id, 201 + 10 * pass);
+    wait_wire(1, KindReady, 0, model[0].phase0_cycle + round_now(0) * RoundCycles, 4,
+              "READY of dut_b", ready);
+    if (ready < 0) return;
+    ready_round = number_at(0, ready);
+
+    // Release so that HELLO goes out in phase 0 or in phase 7 of the grant round
+    reset_window(1, cycle_at(0, ready_round, 20), pass == 0 ? cycle_at(0, ready_round, 63
+                 ) : cycle_at(0, ready_round + 1, 6));
+    wait_number(0, ready_round + 1, 30);
+    if (wire_count(0, KindGo, 0, cycle_at(0, ready_round + 1, 0), cycle) == 0)
+      fail("dut_a sent no GO in the round after the READY");
+    expect_retired(0, id, 4, "merge cancelled by HELLO");
+    expect_retired(0, id + 1, 4, "split cancelled by HELLO");
+    expect_link_errors(0, -1, 1, "after the cancel");
+    expect_link_errors(1, 0, 0, "after the GO met its reset");
+    clear_link_cause(0);
+
+    // Push the merge again on both, after the quiet time
+    link_restart(1, 48, 16);
+    number = number_at(0, cycle);
+    push_pair(0, 0, 0, 0, 0, 0, id + 2, 205 + 10 * pass);
+    expect_commit(0, id + 2, 0, 20, "merge pushed again");
+    expect_commit(0, id + 3, 0, 20, "split pushed again");
+    expect_same_rounds(0, 0, number, 3, "merge pushed again");
+  end
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// HELLO decoded in a phase-0 cycle
+//--------------------------------------------------------------------------
+
+task automatic link_hello_at_phase0_test();
+  longint ready;
+  int ready_round, measure_round;
+  link_start();
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201);
+  push(0, instr_measure(3, 0, 0, 30, 3, PauliX));
+  intend(0, 30, 1'(draw(0, 2)), 0, 1'b0, 1'b0, 1, 1);
+  wait_wire(1, KindReady, 0, 0, 4, "READY of dut_b", ready);
+  if (ready < 0) return;
+  ready_round = number_at(0, ready);
+
+  // HELLO on the wire in phase 63, decoded by dut_a in phase 0
+  reset_window(1, cycle_at(0, ready_round, 20), cycle_at(0, ready_round, 62));
+  wait_number(0, ready_round + 2, 0);
+  if (wire_count(0, KindGo, 0, cycle_at(0, ready_round, 0), cycle) != 0)
+    fail("dut_a sent GO although HELLO came in its decision cycle");
+  expect_retired(0, 1, 4, "merge retired by HELLO");
+  expect_retired(0, 2, 4, "split retired by HELLO");
+  expect_link_errors(0, -1, 1, "after the HELLO");
+  expect_commit(0, 30, 0, 20, "measure on context 0");
+  measure_round = first_action(0, 3, ActMeasureZ, ready_round);
+  if (measure_round < 0 || measure_round > ready_round + 5)
+    fail($sformatf(
+         "the measure on context 0 ran in round %0d, context 0 stayed reserved", measure_round));
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Report decoded in the timeout cycle
+//--------------------------------------------------------------------------
+
+// dut_b owns the merge and the neighbor model on its east link is the
+// partner, so that each report lands in a chosen cycle.
+task automatic link_report_timeout_tie_test();
+  int tie;
+  link_start(48, 48, LinkTimeoutMin);
+
+  // A report on the wire in phase D+2+T is decoded in the timeout cycle
+  tie = LinkTimeoutMin - 3;
+  for (int pass = 0; pass < 2; pass++) begin
+    int id;
+    id = 1 + 2 * pass;
+    link_note(
+        pass == 0 ? "every report decoded in the timeout cycle" :
+                  "report of merge round 2 one cycle late");
+    push(1, cross_word(OpMergeZz, 0, 0, id, RoleOwner, LinkEast, 0, PauliX));
+    push(1, cross_word(OpSplit, 0, 0, id + 1, RoleOwner, LinkEast, 0, PauliZ));
+    add_cross_op(1, id, 0, 1'b0);
+    add_cross_op(1, id + 1, 0, 1'b1);
+    neighbor_e.act_as_partner(0, 3);
+    for (int round = 0; round <= 3; round++)
+    neighbor_e.set_partner_round(0, round, 1'b0, 1'b0, 1'b0,
+                                 pass == 1 && round == 2 ? tie + 1 : tie);
+    expect_commit(1, id, pass, 20, "merge");
+    expect_commit(1, id + 1, 0, 20, "split");
+    expect_link_errors(1, 0, pass, "after the pairing");
+    clear_link_cause(1);
+  end
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Smallest link timeout
+//--------------------------------------------------------------------------
+
+task automatic link_timeout_minimum_test();
+  logic [31:0] data;
+  logic err;
+  link_start(40, 40, LinkTimeoutMin);
+  for (int pass = 0; pass < 2; pass++) begin
+    int id, number;
+    id = 1 + 2 * pass;
+    if (pass == 1) begin
+      link_note("dut_b reads out 5 cycles later than dut_a");
+      wait_phase_window(1, 10, 40);
+      write_reg(1, RegDeadline, 32'd45);
+      deadline_of[1] = 45;
+      wait_cycles(RoundCycles);
+    end
+    number = number_at(0, cycle);
+    push_pair(0, 0, 0, 0, 2, 1, id, 201 + 2 * pass);
+    expect_commit(0, id, 0, 20, "merge");
+    expect_commit(0, id + 1, 0, 20, "split");
+    expect_same_rounds(0, 2, number, 3, "merge");
+    expect_link_errors(0, 0, 0, "after the pairing");
+    expect_link_errors(1, 0, 0, "after the pairing");
+  end
+
+  // Every value below the floor is refused and leaves the timeout
+  for (int value = 0; value < LinkTimeoutMin; value++) begin
+    apb_write(0, RegLinkTimeout, 32'(value), err);
+    if (err !== 1'b1)
+      fail($sformatf("a write of %0d to LINK_TIMEOUT completed without pslverr", value));
+  end
+  read_reg(0, RegLinkTimeout, data);
+  if (data[7:0] != 8'(LinkTimeoutMin))
+    fail($sformatf("LINK_TIMEOUT reads %0d after refused writes", data[7:0]));
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// HELLO empties the control queue
+//--------------------------------------------------------------------------
+
+task automatic link_hello_flushes_queue_test();
+  longint ready, hello, quiet_end;
+  int ready_round, late_beats;
+  link_start();
+
+  // dut_a holds a partner on every tag, so four READY beats queue at each phase 0
+  for (int tag = 0; tag < NumLinkTags; tag++) begin
+    push_cross(0, OpMergeZz, tag, tag, 200 + 2 * tag, RolePartner, tag);
+    push_cross(0, OpSplit, tag, tag, 201 + 2 * tag, RolePartner, tag);
+  end
+  wait_wire(0, KindReady, 3, 0, 4, "READY of tag 3", ready);
+  if (ready < 0) return;
+  ready_round = number_at(0, ready);
+  wait_number(0, ready_round + 1, 10);
+  if (wire_count(0, KindReady, -1, cycle_at(0, ready_round + 1, 0), cycle) != NumLinkTags)
+    fail("dut_a did not queue a READY for every tag at one phase 0");
+
+  // dut_b's HELLO reaches dut_a in phase 0 and is decoded in phase 1
+  reset_window(1, cycle_at(0, ready_round + 1, 20), cycle_at(0, ready_round + 1, 63));
+  hello = cycle_at(0, ready_round + 2, 0);
+  quiet_end = hello + LinkQuietCycles + 2;
+  wait_number(0, ready_round + 4, 10);
+  late_beats = wire_count(0, KindReady, -1, quiet_end, cycle);
+  link_note($sformatf(
+            "dut_a sent %0d READY beats in the quiet time and %0d after it",
+            wire_count(
+                0, KindReady, -1, hello, quiet_end - 1
+            ),
+            late_beats
+            ));
+  if (wire_count(0, KindReady, -1, hello, quiet_end - 1) > 2)
+    fail("dut_a sent more than the beat in its transmit register after the HELLO");
+  if (late_beats != 0) fail("beats queued before the HELLO reached dut_b after its quiet time");
+  expect_link_errors(1, 0, 0, "after its quiet time");
+  expect_link_errors(0, -1, 1, "after the HELLO cancelled its partners");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Owner reset before the partner's split report
+//--------------------------------------------------------------------------
+
+task automatic link_split_report_at_hello_test();
+  longint split_go;
+  int split_round, number;
+  readout_hook_t hook;
+  link_start();
+  push_pair(0, 0, 0, 0, 2, 1, 1, 201);
+  wait_wire(0, KindSplitGo, 0, 0, 12, "SPLIT-GO", split_go);
+  if (split_go < 0) return;
+  split_round = number_at(0, split_go) + 2;
+
+  // Hold a seam word of dut_b's split round to the deadline, so that its
+  // report would leave late in the next round
+  hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
+  hook.at_edge[(seam_base(1)+31)/16] = 1'b1;
+  hooks[1][index_of(1, split_round)] = hook;
+
+  // dut_a resets in phases 2 to 7 of the round after the split
+  reset_window(0, cycle_at(0, split_round + 1, 2), cycle_at(0, split_round + 1, 8));
+  wait_number(1, split_round + 3, 0);
+  if (wire_count(1, -1, 0, cycle_at(1, split_round + 1, 8), cycle) != 0)
+    fail("dut_b sent its split report after the HELLO");
+  expect_link_errors(1, -1, 1, "after the HELLO broke its pairing");
+
+  // The context and patch of dut_b are free for the next merge
+  link_restart(0, 48, 16);
+  number = number_at(0, cycle);
+  push_pair(0, 0, 0, 0, 2, 1, 5, 205);
+  expect_commit(0, 5, 0, 20, "next merge");
+  expect_commit(0, 6, 0, 20, "its split");
+  expect_same_rounds(0, 2, number, 3, "next merge");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Reset loses the newest beat
+//--------------------------------------------------------------------------
+
+task automatic link_reset_loses_newest_test();
+  longint go_0, go_1, first_0, first_1, lost_load;
+  int first_round, last_round;
+  link_start();
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201);
+  push_pair(0, 1, 2, 1, 2, 1, 3, 203);
+  wait_wire(0, KindGo, 0, 0, 6, "GO of tag 0", go_0);
+  wait_wire(0, KindGo, 1, 0, 6, "GO of tag 1", go_1);
+  if (go_0 < 0 || go_1 < 0) return;
+
+  // Last seam words of dut_b at D-2 for tag 0 and D-1 for tag 1
+  first_round = number_at(0, go_0 > go_1 ? go_0 : go_1) + 2;
+  last_round  = number_at(0, go_0 < go_1 ? go_0 : go_1) + 4;
+  for (int number = first_round; number <= last_round; number++) begin
+    readout_hook_t hook;
+    hook = '{skip: '0, late: '0, at_edge: '0, late_phase: -2};
+    hook.late[(seam_base(0)+31)/16] = 1'b1;
+    hook.at_edge[(seam_base(1)+31)/16] = 1'b1;
+    hooks[1][index_of(1, number)] = hook;
+  end
+
+  // Reports of the first shared round show the cycles of the two reports
+  wait_number(1, first_round + 1, 63);
+  first_0 = -1;
+  first_1 = -1;
+  for (int i = 0; i < wire_beats[1].size(); i++) begin
+    if (wire_cycles[1][i] < cycle_at(1, first_round + 1, 0)) continue;
+    if (first_0 < 0 && beat_is(wire_beats[1][i], -1, 0)) first_0 = wire_cycles[1][i];
+    if (first_1 < 0 && beat_is(wire_beats[1][i], -1, 1)) first_1 = wire_cycles[1][i];
+  end
+  link_note($sformatf(
+            "reports of round %0d left in phases %0d and %0d",
+            first_round,
+            phase_at(
+                1, first_0
+            ),
+            phase_at(
+                1, first_1
+            )
+            ));
+  if (first_0 < 0 || first_1 != first_0 + 1) begin
+    fail("the two reports did not leave in consecutive cycles, so the reset cannot be placed");
+    return;
+  end
+
+  // Reset at the edge that would load the report of tag 1 a round later
+  lost_load = first_1 + RoundCycles - 1;
+  reset_window(1, lost_load, lost_load + 1);
+  wait_cycles(8);
+  if (wire_count(1, -1, 0, first_0 + RoundCycles, first_0 + RoundCycles) != 1)
+    fail("the report of tag 0 on the wire did not arrive");
+  if (wire_count(1, -1, 1, lost_load + 1, cycle) != 0)
+    fail("the report of tag 1 left although the reset came as it was loaded");
+  expect_commit(0, 3, 1, 20, "merge whose report was lost");
+  expect_commit(0, 1, 1, 20, "merge broken by the reset");
+  expect_link_errors(0, -1, 1, "after the timeout and the HELLO");
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Partner reports late, or not at all
+//--------------------------------------------------------------------------
+
+task automatic link_late_partner_round_test();
+  // dut_b reads out 20 cycles after dut_a, past dut_a's deadline plus timeout
+  link_start(20, 40, LinkTimeoutMin);
+  for (int pass = 0; pass < 3; pass++) begin
+    longint go, pairing_start;
+    int go_round, id, reports;
+    id = 1 + 2 * pass;
+    link_note(
+        pass == 0 ? "seam word of dut_b missing in merge round 3" :
+                  pass == 1 ? "no word missing" : "dut_b reset in merge round 3");
+    pairing_start = cycle;
+    push_pair(0, 0, 0, 0, 2, 1, id, 201 + 2 * pass);
+    wait_wire(0, KindGo, 0, pairing_start, 8, "GO", go);
+    if (go < 0) return;
+    go_round = number_at(0, go);
+    if (pass == 0) begin
+      readout_hook_t hook;
+      hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
+      hook.skip[(seam_base(1)+31)/16] = 1'b1;
+      hooks[1][index_of(1, go_round+4)] = hook;
+    end
+    if (pass == 2) reset_window(1, cycle_at(1, go_round + 4, 50), cycle_at(1, go_round + 4, 54));
+    expect_commit(0, id, 1, 20, "merge");
+    expect_commit(0, id + 1, 1, 20, "split");
+    expect_link_errors(0, -1, 1, "after the pairing");
+    clear_link_cause(0);
+
+    // One report per merge round and one for the split, while dut_b runs
+    if (pass < 2) begin
+      reports = wire_count(1, -1, 0, go, cycle);
+      if (reports != 4) fail($sformatf("dut_b sent %0d reports for a merge of 3 rounds", reports));
+      for (int i = 0, k = 0; i < wire_beats[1].size(); i++) begin
+        link_beat_t d;
+        report_t field;
+        if (wire_cycles[1][i] < go || !beat_is(wire_beats[1][i], -1, 0)) continue;
+        k++;
+        d = decode_beat(wire_beats[1][i]);
+        field = d.reports[0];
+        if (field.split != (k == 4) || field.partial != (k == 1 || k == 4))
+          fail($sformatf("report %0d has split %0d and partial %0d", k, field.split, field.partial
+               ));
+        if (field.erased != (pass == 0 && k == 3))
+          fail($sformatf("report %0d has erased %0d", k, field.erased));
+      end
+    end
+  end
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Merge length is the larger distance
+//--------------------------------------------------------------------------
+
+task automatic link_merge_length_test();
+  longint ready, go;
+  int number;
+  link_start();
+
+  // Larger partner, then larger owner
+  for (int pass = 0; pass < 2; pass++) begin
+    int owner, owner_patch, partner_patch, length, id;
+    owner = pass;
+    owner_patch = pass == 0 ? 0 : 3;
+    partner_patch = pass == 0 ? 1 : 2;
+    length = pass == 0 ? 5 : 4;
+    id = 1 + 2 * pass;
+    number = number_at(0, cycle);
+    push_pair(owner, pass, owner_patch, pass, partner_patch, pass, id, 201 + 2 * pass);
+    wait_wire(1 - owner, KindReady, pass, cycle, 4, "READY", ready);
+    wait_wire(owner, KindGo, pass, cycle, 4, "GO", go);
+    if (ready < 0 || go < 0) return;
+    if (beat_value(
+            wire_beats[1-owner][wire_find(1-owner, KindReady, pass, ready)]
+        ) != LayoutDistance[partner_patch])
+      fail("READY does not carry the partner's distance");
+    if (beat_value(wire_beats[owner][wire_find(owner, KindGo, pass, go)]) != length)
+      fail($sformatf("GO does not carry the merge length %0d", length));
+    expect_commit(owner, id, 0, 25, "merge");
+    expect_commit(owner, id + 1, 0, 25, "split");
+    if (owner == 0) expect_same_rounds(owner_patch, partner_patch, number, length, "merge");
+    else expect_same_rounds(partner_patch, owner_patch, number, length, "merge");
+  end
+
+  // dut_b owns a merge with the neighbor model, whose patch has distance 9
+  number = number_at(1, cycle);
+  push(1, cross_word(OpMergeZz, 4, 2, 11, RoleOwner, LinkEast, 2, PauliX));
+  push(1, cross_word(OpSplit, 4, 2, 12, RoleOwner, LinkEast, 2, PauliZ));
+  add_cross_op(1, 11, 4, 1'b0);
+  add_cross_op(1, 12, 4, 1'b1);
+  neighbor_e.act_as_partner(2, 9);
+  expect_commit(1, 11, 0, 30, "merge with the neighbor model");
+  expect_commit(1, 12, 0, 30, "split with the neighbor model");
+  if (neighbor_e.part_length[2] != 9) fail("GO to the neighbor model does not carry length 9");
+  if (action_rounds(1, 4, ActMergeZz, number, 65535) != 9)
+    fail($sformatf(
+         "dut_b merged for %0d rounds, expected 9", action_rounds(1, 4, ActMergeZz, number, 65535)
+         ));
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Beats of the link error table
+//--------------------------------------------------------------------------
+
+int link_error_count;
+
+// Send a beat in phase 30 and expect it counted as one link error
+task automatic error_beat(input logic [31:0] beat, input string what);
+  int number;
+  link_note($sformatf("sending %s (%08h)", what, beat));
+  number = number_at(1, cycle) + (phase_at(1, cycle) > 24 ? 1 : 0);
+  neighbor_e.send_at(beat, cycle_at(1, number, 30));
+  wait_number(1, number, 40);
+  link_error_count++;
+  expect_link_errors(1, link_error_count, 1, $sformatf("after %s", what));
+  clear_link_cause(1);
+endtask
+
+// dut_b must still repeat READY on tag 0, so the beat before had no effect
+task automatic expect_still_held(input string what);
+  int index;
+  int number;
+  number = number_at(1, cycle) + 1;
+  wait_number(1, number, 12);
+  if (neighbor_e.count_beats(KindReady, 0, cycle_at(1, number, 0), cycle) == 0)
+    fail($sformatf("dut_b stopped sending READY on tag 0 after %s", what));
+endtask
+
+task automatic link_errors_test();
+  longint go_seen;
+  int go_round, index;
+  logic [31:0] beat;
+  link_start();
+  link_error_count = 0;
+
+  // dut_b holds a partner on tag 0 and owns a merge on tag 1
+  push(1, cross_word(OpMergeZz, 0, 0, 200, RolePartner, LinkEast, 0, PauliI));
+  push(1, cross_word(OpSplit, 0, 0, 201, RolePartner, LinkEast, 0, PauliI));
+  neighbor_e.wait_beat(KindReady, 0, cycle, 3 * RoundCycles, index);
+  if (index < 0) begin
+    fail("dut_b sent no READY on tag 0");
+    return;
+  end
+
+  // Control beats that no state expects
+  error_beat(ready_beat(0, 1'b0, 3), "READY to a held partner");
+  error_beat(go_beat(2, 1'b0, 3), "GO on a tag without a partner");
+  error_beat(go_beat(0, 1'b1, 3), "GO with the wrong epoch");
+  expect_still_held("a GO with the wrong epoch");
+  error_beat(split_go_beat(0, 1'b0), "SPLIT-GO with no started merge");
+  error_beat(report_beat(3, report_field(1'b0, 1'b0, 1'b1, 1'b0, 1'b0)),
+             "report with no owner pairing");
+  for (int kind = 4; kind < 8; kind++)
+    error_beat(control_beat(kind, 0, 1'b0, 0), $sformatf("control kind %0d", kind));
+
+  // Nonzero bits in zero fields
+  error_beat(ready_beat(3, 1'b0, 3) | 32'h0000_0400, "READY with bit 10 set");
+  error_beat(go_beat(0, 1'b0, 3) | 32'h0000_1000, "GO with bit 12 set");
+  expect_still_held("a malformed GO");
+  error_beat(hello_beat() | 32'h0200_0000, "HELLO with epoch 1");
+  error_beat(hello_beat() | 32'h0000_0001, "HELLO with value 1");
+  error_beat(hello_beat() | 32'h0400_0000, "HELLO with tag 1");
+  expect_still_held("a malformed HELLO");
+  error_beat(split_go_beat(0, 1'b0) | 32'h0000_0002, "SPLIT-GO with value 2");
+  error_beat(report_beat(3, report_field(1'b0, 1'b0, 1'b1, 1'b0, 1'b0)) | 32'h0100_0000,
+             "report with bit 24 set");
+
+  // Reports of a running pairing that do not fit its round
+  push(1, cross_word(OpMergeZz, 1, 1, 11, RoleOwner, LinkEast, 1, PauliX));
+  push(1, cross_word(OpSplit, 1, 1, 12, RoleOwner, LinkEast, 1, PauliZ));
+  add_cross_op(1, 11, 1, 1'b0);
+  add_cross_op(1, 12, 1, 1'b1);
+  neighbor_e.act_as_partner(1, 3);
+  neighbor_e.wait_beat(KindGo, 1, cycle, 4 * RoundCycles, index);
+  if (index < 0) begin
+    fail("dut_b sent no GO on tag 1");
+    return;
+  end
+  go_round = number_at(1, neighbor_e.received_cycle[index]);
+  wait_number(1, go_round + 1, 0);
+  error_beat(report_beat(1, report_field(1'b0, 1'b0, 1'b1, 1'b0, 1'b0)),
+             "report before its round has begun");
+  wait_number(1, go_round + 4, 0);
+  error_beat(report_beat(1, report_field(1'b0, 1'b0, 1'b1, 1'b0, 1'b0)),
+             "partial report for merge round 2");
+  error_beat(report_beat(1, report_field(1'b0, 1'b1, 1'b1, 1'b0, 1'b0)),
+             "split report for merge round 2");
+  expect_commit(1, 11, 0, 20, "merge beside the bad reports");
+  expect_commit(1, 12, 0, 20, "its split");
+  expect_link_errors(1, link_error_count, 0, "at the end");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Beats on the receive port as a reset ends
+//--------------------------------------------------------------------------
+
+task automatic link_rx_after_reset_test();
+  link_start();
+  for (int side = 0; side < NumBlocks; side++) begin
+    longint released;
+    int index;
+    link_note($sformatf("block %0d: beats from its neighbor model around its reset", side));
+    released = cycle + 20;
+    fork
+      reset_window(side, released - 6, released);
+    join_none
+
+    // Beats that would be errors outside the quiet time, and a HELLO
+    for (longint c = released - 3; c <= released + 12; c++) begin
+      logic [31:0] beat;
+      case (int'((c - released + 3) % 5))
+        0: beat = go_beat(2, 1'b0, 3);
+        1: beat = control_beat(4 + int'(c % 4), 0, 1'b0, 0);
+        2: beat = report_beat(3, report_field(1'b0, 1'b0, 1'b1, 1'b0, 1'b0));
+        3: beat = split_go_beat(1, 1'b1);
+        default: beat = c == released + 5 ? hello_beat() : ready_beat(1, 1'b1, 3) | 32'h10;
+      endcase
+      if (side == 0) neighbor_w.send_at(beat, c);
+      else neighbor_e.send_at(beat, c);
+    end
+    wait_cycle(released + 30);
+    expect_link_errors(side, 0, 0, "after beats in its reset and quiet time");
+
+    // The block's own HELLO in the second cycle, nothing in the first
+    if (side == 0) begin
+      if (neighbor_w.count_beats(
+              KindHello, 0, released + 1, released + 1
+          ) != 1 || neighbor_w.beats_between(
+              released - 6, released
+          ) != 0)
+        fail("dut_a did not send HELLO alone in the second cycle after reset");
+      neighbor_w.send_at(control_beat(5, 0, 1'b0, 0), released + 40);
+    end else begin
+      if (neighbor_e.count_beats(
+              KindHello, 0, released + 1, released + 1
+          ) != 1 || neighbor_e.beats_between(
+              released - 6, released
+          ) != 0)
+        fail("dut_b did not send HELLO alone in the second cycle after reset");
+      neighbor_e.send_at(control_beat(5, 0, 1'b0, 0), released + 40);
+    end
+
+    // A bad beat after the quiet time counts
+    wait_cycle(released + 50);
+    expect_link_errors(side, 1, 1, "after one bad beat past the quiet time");
+    link_restart(side, 48, 16);
+  end
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Reset of the owner or the partner at each handshake step
+//--------------------------------------------------------------------------
+
+task automatic link_reset_steps_test(input int reset_side);
+  string step_name[4];
+  int survivor;
+  step_name = '{
+      "after READY",
+      "after GO",
+      "between merge and SPLIT-GO",
+      "with a partial in flight"
+  };
+  survivor = 1 - reset_side;
+  link_start();
+  for (int step = 0; step < 4; step++) begin
+    longint from, ready, go, report;
+    int id, partner_id, ready_round, go_round, reset_round, number;
+    id = 1 + 8 * step;
+    partner_id = 200 + 8 * step;
+    link_note($sformatf(
+              "resetting the %s %s", reset_side == 0 ? "owner" : "partner", step_name[step]));
+    from = cycle;
+    push_pair(0, 0, 0, 0, 0, 0, id, partner_id);
+    wait_wire(1, KindReady, 0, from, 4, "READY", ready);
+    if (ready < 0) return;
+    ready_round = number_at(0, ready);
+    go_round = ready_round + 1;
+    if (step > 0) begin
+      wait_wire(0, KindGo, 0, from, 4, "GO", go);
+      if (go < 0) return;
+      go_round = number_at(0, go);
+    end
+
+    // Reset in the chosen step
+    case (step)
+      0: reset_round = ready_round;
+      1: reset_round = go_round;
+      default: reset_round = go_round + 2;
+    endcase
+    if (step < 3)
+      reset_window(reset_side, cycle_at(0, reset_round, 20), cycle_at(0, reset_round, 26));
+    else begin
+      wait_wire(1, -1, 0, from, 8, "partial of merge round 1", report);
+      if (report < 0) return;
+      reset_round = number_at(0, report);
+      reset_window(reset_side, report + 1, report + 5);
+    end
+
+    // What the surviving block still owes
+    if (reset_side == 1 && step < 2) begin
+      expect_retired(0, id, 6, "merge cancelled by HELLO");
+      expect_retired(0, id + 1, 6, "split cancelled by HELLO");
+    end else if (reset_side == 1) begin
+      expect_commit(0, id, 1, 20, "merge broken by HELLO");
+      expect_commit(0, id + 1, 1, 20, "split of the broken merge");
+    end else if (step >= 2) begin
+      int split_round;
+      wait_number(1, reset_round + 3, 10);
+      split_round = first_action(1, 0, ActSplit, go_round + 2);
+      link_note($sformatf("dut_b splits the broken merge in round %0d", split_round));
+      if (split_round < 0 || split_round > reset_round + 2)
+        fail("dut_b did not split the broken merge at its next decision");
+    end else wait_cycles(2 * RoundCycles);
+    expect_link_errors(survivor, -1, 1, "after the HELLO");
+    clear_link_cause(survivor);
+
+    // Both blocks merge again on the same patches and contexts
+    link_restart(reset_side, 48, 16);
+    number = number_at(0, cycle);
+    push_pair(0, 0, 0, 0, 0, 0, id + 2, partner_id + 2);
+    expect_commit(0, id + 2, 0, 20, "merge after the reset");
+    expect_commit(0, id + 3, 0, 20, "its split");
+    expect_same_rounds(0, 0, number, 3, "merge after the reset");
+    expect_link_errors(0, 0, 0, "after the merge that followed the reset");
+    expect_link_errors(1, 0, 0, "after the merge that followed the reset");
+  end
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Reset under traffic while the neighbor holds a pending merge
+//--------------------------------------------------------------------------
+
+task automatic link_reset_under_traffic_test();
+  longint go, low;
+  int go_round, hold, number;
+  hold = 1 + draw(0, 40);
+  link_start();
+
+  // Local merges on both blocks, and a merge owned by dut_b across the link
+  for (int side = 0; side < NumBlocks; side++) begin
+    push(side, instr_merge(OpMergeZz, 4, 5, 3, 50 + 10 * side, 4, PauliX));
+    push(side, instr_split(4, 5, 3, 51 + 10 * side, 5, PauliZ));
+    intend_random(side, 50 + 10 * side, merge_rounds(side, 4, 5));
+    intend_random(side, 51 + 10 * side, 1);
+  end
+  push_pair(1, 1, 0, 0, 0, 0, 20, 220);
+  wait_wire(1, KindGo, 1, 0, 6, "GO of dut_b", go);
+  if (go < 0) return;
+  go_round = number_at(1, go);
+
+  // Reset dut_a at a drawn point of the handshake or the merge
+  low = cycle_at(1, go_round, 2) + draw(0, 3 * RoundCycles);
+  link_note($sformatf(
+            "resetting dut_a in round %0d phase %0d for %0d cycles",
+            number_at(
+                0, low
+            ),
+            phase_at(
+                0, low
+            ),
+            hold
+            ));
+  for (int id = 50; id <= 51; id++) intents[0][id].valid = 1'b0;
+  reset_window(0, low, low + hold);
+
+  // dut_b finishes everything, the cross-instance pair as unreliable
+  expect_commit(1, 20, 1, 25, "merge across the reset");
+  expect_commit(1, 21, 1, 25, "its split");
+  expect_commit(1, 60, 0, 25, "local merge of dut_b");
+  expect_commit(1, 61, 0, 25, "its split");
+  expect_link_errors(1, -1, 1, "after the HELLO of dut_a");
+
+  // dut_a realigns and merges again, locally and across the link
+  link_restart(0, 48, 16);
+  number = number_at(0, cycle);
+  push(0, instr_merge(OpMergeZz, 4, 5, 3, 52, 4, PauliX));
+  push(0, instr_split(4, 5, 3, 53, 5, PauliZ));
+  intend_random(0, 52, merge_rounds(0, 4, 5));
+  intend_random(0, 53, 1);
+  push_pair(1, 1, 0, 0, 0, 0, 22, 222);
+  expect_commit(1, 22, 0, 25, "merge after the reset");
+  expect_commit(1, 23, 0, 25, "its split");
+  expect_commit(0, 52, 0, 25, "local merge of dut_a after the reset");
+  expect_same_rounds(0, 0, number, 3, "merge after the reset");
+  link_wrap_up();
+endtask
+
 task automatic run_link_test(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "link_late_partner_round": link_late_partner_round_test();
+    "link_stale_ready": link_stale_ready_test();
+    "link_shared_context_order": link_shared_context_order_test();
+    "link_split_entry_reserved": link_split_entry_reserved_test();
+    "link_hello_after_capture": link_hello_after_capture_test();
+    "link_go_into_reset": link_go_into_reset_test();
+    "link_hello_at_phase0": link_hello_at_phase0_test();
+    "link_report_timeout_tie": link_report_timeout_tie_test();
+    "link_timeout_minimum": link_timeout_minimum_test();
+    "link_hello_flushes_queue": link_hello_flushes_queue_test();
+    "link_split_report_at_hello": link_split_report_at_hello_test();
+    "link_reset_loses_newest": link_reset_loses_newest_test();
+    "link_merge_length": link_merge_length_test();
+    "link_errors": link_errors_test();
+    "link_rx_after_reset": link_rx_after_reset_test();
+    "link_reset_owner": link_reset_steps_test(0);
+    "link_reset_partner": link_reset_steps_test(1);
+    "link_reset_under_traffic": link_reset_under_traffic_test();
     default: found = 1'b0;
   endcase
 endtask
