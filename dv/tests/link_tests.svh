@@ -879,6 +879,15 @@ task automatic link_timeout_minimum_test();
   logic [31:0] data;
   logic err;
   link_start(40, 40, LinkTimeoutMin);
+
+  // Hold the last seam words of dut_b to its deadline, so that it reports late
+  for (longint index = round_now(1); index < round_now(1) + 60; index++) begin
+    readout_hook_t hook;
+    hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
+    hook.at_edge[seam_base(1)/16] = 1'b1;
+    hook.at_edge[(seam_base(1)+31)/16] = 1'b1;
+    hooks[1][index] = hook;
+  end
   for (int pass = 0; pass < 2; pass++) begin
     int id, number;
     id = 1 + 2 * pass;
@@ -1324,7 +1333,7 @@ task automatic link_reset_steps_test(input int reset_side);
   survivor = 1 - reset_side;
   link_start();
   for (int step = 0; step < 4; step++) begin
-    longint from, ready, go, report;
+    longint from, ready, go, report, released;
     int id, partner_id, ready_round, go_round, reset_round, number;
     id = 1 + 8 * step;
     partner_id = 200 + 8 * step;
@@ -1348,14 +1357,18 @@ task automatic link_reset_steps_test(input int reset_side);
       1: reset_round = go_round;
       default: reset_round = go_round + 2;
     endcase
-    if (step < 3)
-      reset_window(reset_side, cycle_at(0, reset_round, 20), cycle_at(0, reset_round, 26));
-    else begin
+    if (step < 3) begin
+      released = cycle_at(0, reset_round, 26);
+      reset_window(reset_side, cycle_at(0, reset_round, 20), released);
+    end else begin
       wait_wire(1, -1, 0, from, 8, "partial of merge round 1", report);
       if (report < 0) return;
       reset_round = number_at(0, report);
-      reset_window(reset_side, report + 1, report + 5);
+      released = report + 5;
+      reset_window(reset_side, report + 1, released);
     end
+    wait_cycles(3);
+    expect_hello(reset_side, released);
 
     // What the surviving block still owes
     if (reset_side == 1 && step < 2) begin
