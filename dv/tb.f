@@ -9,4 +9,5 @@ dv/tb/lsc_seq_bfm.sv
 dv/tb/lsc_dec_bfm.sv
 dv/tb/lsc_timebase.sv
 dv/tb/lsc_neighbor_bfm.sv
+dv/tb/lsc_link_monitor.sv
 dv/tb/tb.sv
