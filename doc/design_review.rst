@@ -71,7 +71,7 @@ link logic is written.
      - Not built yet. The partner reserves its context when it sends READY,
        and the owner reserves its context and commit entry when it sends GO,
        so the promised start cannot fail.
-     - not built yet
+     - ``link_split_entry_reserved``
    * - 5
      - The owner resets after GO, and the partner stays merged waiting for a
        SPLIT-GO that never comes. The partner resets after READY, and the
@@ -81,7 +81,8 @@ link logic is written.
      - Not built yet. HELLO clears all handshake state of its link, a partner
        that holds repeats READY every round, and a stale READY never pairs. The
        link protocol is model-checked before the link logic is written.
-     - not built yet
+     - ``link_reset_owner``, ``link_reset_partner``, ``link_stale_ready``,
+       ``link_go_into_reset``
    * - 6
      - The decoder stalls past 128 cycles, the buffer of round k+2 never
        reopens, and its deadline then reads the data of round k-1 as fresh
@@ -143,7 +144,7 @@ link logic is written.
      - minor
      - Not built yet. READY carries the partner's distance, and GO carries the
        larger of the two.
-     - not built yet
+     - ``link_merge_length``
    * - 14
      - A deadline written in the middle of a round could skip or repeat a
        deadline.
@@ -180,7 +181,7 @@ link logic is written.
        erasures.
      - minor
      - ``LINK_TIMEOUT`` is at least 8, and a smaller write is refused.
-     - ``regs_access``
+     - ``regs_access``, ``link_timeout_minimum``, ``link_report_timeout_tie``
    * - 20
      - An issued S did not change the Pauli frame, although S maps X to Y, and
        an update from an operation that started before the S and committed
@@ -206,7 +207,7 @@ link logic is written.
      - Not built yet. The partner reports every active round as clean or
        erased, the owner ends the active rounds only after the last report or
        the link timeout, and a missing report counts as an erasure.
-     - not built yet
+     - ``link_late_partner_round``
    * - 23
      - A correction record owed from before a reset commits a new operation
        that reuses its ID.
@@ -221,11 +222,11 @@ link logic is written.
      - serious
      - Not built yet. The link protocol specification settles the order of
        reservations.
-     - not built yet
+     - ``link_shared_context_order``
    * - 25
      - HELLO after a neighbor reset cancels a merge whose mask was already
        captured, so a seam is driven with no context collecting it.
      - serious
      - Not built yet. A merge counts as started once its mask is captured,
        and the owner completes it as unreliable.
-     - not built yet
+     - ``link_hello_after_capture``

@@ -91,6 +91,79 @@ Features and tests
      - ``merge_zz_pressure``, ``merge_xx_pressure``, ``random_rounds``,
        ``random_pauli``
 
+Neighbor link
+=============
+
+The link tests run a cross-instance merge either between the two blocks,
+whose east and west links are joined, or between one block and the neighbor
+model on the outer link of the chain (the west link of ``dut_a`` and the east
+link of ``dut_b``). The neighbor model sends any beat in a chosen cycle,
+including malformed ones, decodes and checks every beat that the block sends,
+and can act as the owner or the partner of one tag, so that you can place a
+report or a GO in an exact phase. The protocol monitor
+(``dv/tb/lsc_link_monitor.sv``) checks the link between the blocks: HELLO in
+the second cycle after a reset and nothing before it, the format of every
+beat, control beats of a phase-0 decision in phases 1 to 8, reports by phase
+``D+5`` of their sender, and the epochs of READY, GO, SPLIT-GO and reports.
+
+Each test computes its expected values from the link protocol specification
+and checks them at the ports: the beats on the wire, the action codes of the
+mask frames, the committed and unreliable bits in ``OUTCOME``,
+``CNT_LINK_ERR`` and the link cause. The outcome values of cross-instance
+merges are left to the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Tests
+   * - Counterexamples of the link protocol models, by the names of the link
+       protocol specification
+     - ``link_late_partner_round``, ``link_stale_ready``,
+       ``link_shared_context_order``, ``link_split_entry_reserved``,
+       ``link_hello_after_capture``, ``link_go_into_reset``,
+       ``link_hello_at_phase0``, ``link_report_timeout_tie``,
+       ``link_timeout_minimum``, ``link_hello_flushes_queue``,
+       ``link_split_report_at_hello``, ``link_reset_loses_newest``
+   * - Merge length as the larger distance, READY and GO values
+     - ``link_merge_length``
+   * - Every beat of the link error table dropped, counted and raising the
+       link cause
+     - ``link_errors``
+   * - Beats offered in reset, in the first cycle after it and in the quiet
+       time, and HELLO timing
+     - ``link_rx_after_reset``
+   * - Reset of the owner and of the partner after READY, after GO, between
+       merge and SPLIT-GO, and with a partial in flight
+     - ``link_reset_owner``, ``link_reset_partner``
+   * - One block reset under traffic while its neighbor holds a pending
+       merge, then realigned and merging again
+     - ``link_reset_under_traffic``
+
+.. list-table:: Link cover points
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Test
+   * - A repeated READY of the old epoch crossing GO
+     - ``link_stale_ready``
+   * - A report decoded in the timeout cycle, and one a cycle later
+     - ``link_report_timeout_tie``
+   * - HELLO decoded in a phase-0 cycle, after the phase-1 capture, and
+       while four control beats are queued
+     - ``link_hello_at_phase0``, ``link_hello_after_capture``,
+       ``link_hello_flushes_queue``
+   * - GO arriving in reset and in the quiet time
+     - ``link_go_into_reset``
+   * - Reset at the edge that loads a report, with the previous report on
+       the wire
+     - ``link_reset_loses_newest``
+   * - Control kinds 4 to 7, and a nonzero bit in a zero field of every beat
+       kind
+     - ``link_errors``
+
 Cover points
 ============
 
