@@ -1069,6 +1069,15 @@ endtask
 task automatic link_late_partner_round_test();
   // dut_b reads out 20 cycles after dut_a, past dut_a's deadline plus timeout
   link_start(20, 40, LinkTimeoutMin);
+
+  // Hold the seam words of dut_b to its deadline, so that it closes late
+  for (longint index = round_now(1); index < round_now(1) + 80; index++) begin
+    readout_hook_t hook;
+    hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
+    hook.at_edge[seam_base(1)/16] = 1'b1;
+    hook.at_edge[(seam_base(1)+31)/16] = 1'b1;
+    hooks[1][index] = hook;
+  end
   for (int pass = 0; pass < 3; pass++) begin
     longint go, pairing_start;
     int go_round, id, reports;
@@ -1084,6 +1093,7 @@ task automatic link_late_partner_round_test();
     if (pass == 0) begin
       readout_hook_t hook;
       hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
+      hook.at_edge[seam_base(1)/16] = 1'b1;
       hook.skip[(seam_base(1)+31)/16] = 1'b1;
       hooks[1][index_of(1, go_round+4)] = hook;
     end
