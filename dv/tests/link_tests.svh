@@ -1173,6 +1173,31 @@ task automatic link_merge_length_test();
     fail($sformatf(
          "dut_b merged for %0d rounds, expected 9", action_rounds(1, 4, ActMergeZz, number, 65535)
          ));
+
+  // dut_a partners a merge owned by the neighbor model on its west link
+  number = number_at(0, cycle);
+  neighbor_w.act_as_owner(3, 7);
+  push(0, cross_word(OpMergeZz, 6, 2, 240, RolePartner, LinkWest, 3, PauliI));
+  push(0, cross_word(OpSplit, 6, 2, 241, RolePartner, LinkWest, 3, PauliI));
+  for (int wait_rounds = 0; wait_rounds < 25; wait_rounds++) begin
+    if (neighbor_w.own_pairings[3] == 1 && !neighbor_w.own_active[3]) break;
+    wait_cycles(RoundCycles);
+  end
+  if (neighbor_w.own_pairings[3] != 1 || neighbor_w.own_reports[3].size() != 8)
+    fail($sformatf(
+         "dut_a sent %0d reports for a merge of 7 rounds with the neighbor model",
+         neighbor_w.own_reports[3].size()
+         ));
+  if (action_rounds(0, 6, ActMergeZz, number, 65535) != 7)
+    fail($sformatf(
+         "dut_a merged for %0d rounds, expected 7", action_rounds(0, 6, ActMergeZz, number, 65535)
+         ));
+  if (neighbor_w.find_beat(
+          KindReady, 3, 0
+      ) < 0 || beat_value(
+          neighbor_w.received[neighbor_w.find_beat(KindReady, 3, 0)]
+      ) != 3)
+    fail("READY of dut_a does not carry its distance of 3");
   link_wrap_up();
 endtask
 
