@@ -256,6 +256,8 @@ module lsc_link_monitor
     for (int s = 0; s < 2; s++) begin
       if (!in_reset[s] && $isunknown(valid[s]))
         monitor_error($sformatf("%s has an unknown tx_valid", side_name(s)));
+      if (!in_reset[s] && valid[s] === 1'b0 && data[s] !== '0)
+        monitor_error($sformatf("%s drives tx_data %08h with tx_valid low", side_name(s), data[s]));
       if (valid[s] === 1'b1) check_beat(s, data[s]);
       else if (hello_due[s]) begin
         monitor_error($sformatf("%s sent no HELLO in the second cycle after reset", side_name(s)));

@@ -242,6 +242,8 @@ module lsc_neighbor_bfm
 
   always @(posedge clk) begin
     if (rx_valid === 1'b1) take_beat(rx_data, cycle);
+    else if (rx_valid === 1'b0 && !$isunknown(rx_data) && rx_data != 0)
+      bfm_error($sformatf("tx_data is %08h while tx_valid is low in %s", rx_data, when(cycle)));
     if (phase0_cycle != Never && cycle >= phase0_cycle && phase_of(cycle) == 0)
       decide(round_of(cycle));
   end

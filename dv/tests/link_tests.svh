@@ -458,6 +458,7 @@ endtask
 
 task automatic clear_link_cause(input int side);
   write_reg(side, RegIrqStatus, 32'(1 << IrqLink));
+  write_reg(side, RegCntLinkErr, 32'h0);
 endtask
 
 // First round from a round number on in which a patch shows an action
@@ -865,7 +866,7 @@ task automatic link_report_timeout_tie_test();
                                  pass == 1 && round == 2 ? tie + 1 : tie);
     expect_commit(1, id, pass, 20, "merge");
     expect_commit(1, id + 1, 0, 20, "split");
-    expect_link_errors(1, 0, pass, "after the pairing");
+    expect_link_errors(1, pass, pass, "after the pairing");
     clear_link_cause(1);
   end
   link_wrap_up();
@@ -1298,34 +1299,46 @@ endtask
 // Beats on the receive port as a reset ends
 //--------------------------------------------------------------------------
 
+task automatic neighbor_send(input int side, input logic [31:0] beat, input longint at_cycle);
+  if (side == 0) neighbor_w.send_at(beat, at_cycle);
+  else neighbor_e.send_at(beat, at_cycle);
+endtask
+
+// Unexpected but well-formed beats, and malformed ones
+function automatic logic [31:0] unexpected_beat(int which);
+  case (which % 3)
+    0: return go_beat(2, 1'b0, 3);
+    1: return report_beat(3, report_field(1'b0, 1'b0, 1'b1, 1'b0, 1'b0));
+    default: return split_go_beat(1, 1'b1);
+  endcase
+endfunction
+
+function automatic logic [31:0] malformed_beat(int which);
+  return which % 2 == 0 ? control_beat(4 + which % 4, 0, 1'b0, 0) : ready_beat(1, 1'b0, 3) | 32'h10;
+endfunction
+
+// The cycle in which rst_n returns high is cycle 1 after reset
 task automatic link_rx_after_reset_test();
   link_start();
   for (int side = 0; side < NumBlocks; side++) begin
     longint released;
-    int index;
-    link_note($sformatf("block %0d: beats from its neighbor model around its reset", side));
+    string  block;
+    block = side == 0 ? "dut_a" : "dut_b";
+    link_note($sformatf("%s: beats from its neighbor model in reset and in the quiet time", block));
     released = cycle + 20;
     fork
       reset_window(side, released - 6, released);
     join_none
 
-    // Beats that would be errors outside the quiet time, and a HELLO
-    for (longint c = released - 3; c <= released + 12; c++) begin
-      logic [31:0] beat;
-      case (int'((c - released + 3) % 5))
-        0: beat = go_beat(2, 1'b0, 3);
-        1: beat = control_beat(4 + int'(c % 4), 0, 1'b0, 0);
-        2: beat = report_beat(3, report_field(1'b0, 1'b0, 1'b1, 1'b0, 1'b0));
-        3: beat = split_go_beat(1, 1'b1);
-        default: beat = c == released + 5 ? hello_beat() : ready_beat(1, 1'b1, 3) | 32'h10;
-      endcase
-      if (side == 0) neighbor_w.send_at(beat, c);
-      else neighbor_e.send_at(beat, c);
-    end
-    wait_cycle(released + 30);
-    expect_link_errors(side, 0, 0, "after beats in its reset and quiet time");
+    // Malformed beats in reset are not sampled
+    for (int i = 1; i <= 4; i++) neighbor_send(side, malformed_beat(i), released - i);
 
-    // The block's own HELLO in the second cycle, nothing in the first
+    // Cycles 1 to 16 drop well-formed beats uncounted, and take HELLO
+    for (int c = 1; c <= 16; c++)
+    neighbor_send(side, c == 6 ? hello_beat() : c == 4 || c == 11 ? malformed_beat(c
+                  ) : unexpected_beat(c), released + c - 1);
+    wait_cycle(released + 24);
+    expect_link_errors(side, 2, 1, "after beats in its reset and quiet time, two malformed");
     if (side == 0) begin
       if (neighbor_w.count_beats(
               KindHello, 0, released + 1, released + 1
@@ -1333,7 +1346,6 @@ task automatic link_rx_after_reset_test();
               released - 6, released
           ) != 0)
         fail("dut_a did not send HELLO alone in the second cycle after reset");
-      neighbor_w.send_at(control_beat(5, 0, 1'b0, 0), released + 40);
     end else begin
       if (neighbor_e.count_beats(
               KindHello, 0, released + 1, released + 1
@@ -1341,12 +1353,18 @@ task automatic link_rx_after_reset_test();
               released - 6, released
           ) != 0)
         fail("dut_b did not send HELLO alone in the second cycle after reset");
-      neighbor_e.send_at(control_beat(5, 0, 1'b0, 0), released + 40);
     end
 
-    // A bad beat after the quiet time counts
-    wait_cycle(released + 50);
-    expect_link_errors(side, 1, 1, "after one bad beat past the quiet time");
+    // The quiet time ends between cycles 16 and 17
+    link_note($sformatf("%s: unexpected beats in cycles 16 and 17 after a second reset", block));
+    released = cycle + 20;
+    fork
+      reset_window(side, released - 6, released);
+    join_none
+    neighbor_send(side, unexpected_beat(0), released + 15);
+    neighbor_send(side, unexpected_beat(0), released + 16);
+    wait_cycle(released + 24);
+    expect_link_errors(side, 1, 1, "after an unexpected beat in cycle 16 and one in cycle 17");
     link_restart(side, 48, 16);
   end
   link_wrap_up();
