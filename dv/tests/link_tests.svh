@@ -1417,7 +1417,7 @@ task automatic link_reset_steps_test(input int reset_side);
       wait_wire(1, -1, 0, from, 8, "partial of merge round 1", report);
       if (report < 0) return;
       reset_round = number_at(0, report);
-      released = report + 5;
+      released = report + 24;
       reset_window(reset_side, report + 1, released);
     end
     wait_cycles(3);
@@ -1432,10 +1432,12 @@ task automatic link_reset_steps_test(input int reset_side);
       expect_commit(0, id + 1, 1, 20, "split of the broken merge");
     end else if (step >= 2) begin
       int split_round;
-      wait_number(1, reset_round + 3, 10);
+      int hello_round;
+      hello_round = number_at(0, released + 2);
+      wait_number(1, hello_round + 3, 10);
       split_round = first_action(1, 0, ActSplit, go_round + 2);
       link_note($sformatf("dut_b splits the broken merge in round %0d", split_round));
-      if (split_round < 0 || split_round > reset_round + 2)
+      if (split_round < 0 || split_round > hello_round + 2)
         fail("dut_b did not split the broken merge at its next decision");
     end else wait_cycles(2 * RoundCycles);
     expect_link_errors(survivor, -1, 1, "after the HELLO");
