@@ -214,8 +214,12 @@ task automatic link_readout_driver(input int side);
 endtask
 
 // A cross-instance operation takes its final record in mid-round of its
-// first round, once the mask frame shows it started
+// first round, once the mask frame shows it started. Each start of a merge or
+// split on a patch serves the oldest operation waiting for it.
+int record_frame_used[NumBlocks][NumPatches][2];
+
 task automatic cross_record_sender(input int side);
+  for (int p = 0; p < NumPatches; p++) record_frame_used[side][p] = '{-1, -1};
   forever begin
     int phase, number, index;
     @(negedge clk);
@@ -226,10 +230,16 @@ task automatic cross_record_sender(input int side);
     index  = mask_frame_of(side, number);
     if (index < 0) continue;
     for (int i = 0; i < cross_ops[side].size(); i++) begin
-      int action;
+      int action, patch, kind, previous;
       if (cross_ops[side][i].done || index < cross_ops[side][i].from_frame) continue;
-      action = action_in(side, index, cross_ops[side][i].patch);
-      if (cross_ops[side][i].split ? action != ActSplit : action != ActMergeZz) continue;
+      patch = cross_ops[side][i].patch;
+      kind  = cross_ops[side][i].split;
+      if (record_frame_used[side][patch][kind] >= index) continue;
+      action = action_in(side, index, patch);
+      if (kind ? action != ActSplit : action != ActMergeZz) continue;
+      previous = mask_frame_of(side, number - 1);
+      if (!kind && previous >= 0 && action_in(side, previous, patch) == ActMergeZz) continue;
+      record_frame_used[side][patch][kind] = index;
       queue_record(side, correction(cross_ops[side][i].id, 1'b1, 1'b0, 1'b0, 1'b0, session_of[side]
                    ));
       cross_ops[side][i].done = 1'b1;
@@ -1131,7 +1141,7 @@ endtask
 //--------------------------------------------------------------------------
 
 task automatic link_merge_length_test();
-  longint ready, go;
+  longint ready, go, from;
   int number;
   link_start();
 
@@ -1144,9 +1154,10 @@ task automatic link_merge_length_test();
     length = pass == 0 ? 5 : 4;
     id = 1 + 2 * pass;
     number = number_at(0, cycle);
+    from = cycle;
     push_pair(owner, pass, owner_patch, pass, partner_patch, pass, id, 201 + 2 * pass);
-    wait_wire(1 - owner, KindReady, pass, cycle, 4, "READY", ready);
-    wait_wire(owner, KindGo, pass, cycle, 4, "GO", go);
+    wait_wire(1 - owner, KindReady, pass, from, 4, "READY", ready);
+    wait_wire(owner, KindGo, pass, from, 4, "GO", go);
     if (ready < 0 || go < 0) return;
     if (beat_value(
             wire_beats[1-owner][wire_find(1-owner, KindReady, pass, ready)]
