@@ -415,6 +415,16 @@ task automatic expect_commit(input int side, input int id, input int unreliable,
   if (data[1] !== 1'b1) begin
     fail($sformatf("block %0d: %s, ID %0d, not committed within %0d rounds", side, what, id, rounds
          ));
+
+    // Look on for a late commit, to tell late from never
+    limit = cycle + 16 * RoundCycles;
+    while (data[1] !== 1'b1 && cycle < limit) begin
+      wait_cycles(32);
+      read_outcome(side, id, data);
+    end
+    if (data[1] === 1'b1)
+      link_note($sformatf("block %0d: ID %0d committed late, unreliable %0d", side, id, data[3]));
+    else link_note($sformatf("block %0d: ID %0d still not committed 16 rounds later", side, id));
     return;
   end
   link_note($sformatf(
@@ -1058,9 +1068,11 @@ task automatic link_reset_loses_newest_test();
     return;
   end
 
-  // Reset at the edge that would load the report of tag 1 a round later
+  // Reset low in the cycle after the edge that loads the report of tag 1 a
+  // round later. The transmit outputs are low while rst_n is low, so an
+  // earlier reset would also hold back the report of tag 0.
   lost_load = first_1 + RoundCycles - 1;
-  reset_window(1, lost_load, lost_load + 1);
+  reset_window(1, lost_load + 1, lost_load + 2);
   wait_cycles(8);
   if (wire_count(1, -1, 0, first_0 + RoundCycles, first_0 + RoundCycles) != 1)
     fail("the report of tag 0 on the wire did not arrive");
@@ -1227,7 +1239,7 @@ task automatic error_beat(input logic [31:0] beat, input string what);
   neighbor_e.send_at(beat, cycle_at(1, number, 30));
   wait_number(1, number, 40);
   link_error_count++;
-  expect_link_errors(1, link_error_count, 1, $sformatf("after %s", what));
+  expect_link_errors(1, 1, 1, $sformatf("after %s", what));
   clear_link_cause(1);
 endtask
 
@@ -1263,7 +1275,8 @@ task automatic link_errors_test();
   error_beat(go_beat(0, 1'b1, 3), "GO with the wrong epoch");
   expect_still_held("a GO with the wrong epoch");
   error_beat(split_go_beat(0, 1'b0), "SPLIT-GO with no started merge");
-  error_beat(report_beat(3, report_field(1'b0, 1'b0, 1'b1, 1'b0, 1'b0)),
+  // Epoch 1, because a cleared last epoch of 0 would make a late report
+  error_beat(report_beat(3, report_field(1'b1, 1'b0, 1'b1, 1'b0, 1'b0)),
              "report with no owner pairing");
   for (int kind = 4; kind < 8; kind++)
     error_beat(control_beat(kind, 0, 1'b0, 0), $sformatf("control kind %0d", kind));
@@ -1302,7 +1315,8 @@ task automatic link_errors_test();
              "split report for merge round 2");
   expect_commit(1, 11, 0, 20, "merge beside the bad reports");
   expect_commit(1, 12, 0, 20, "its split");
-  expect_link_errors(1, link_error_count, 0, "at the end");
+  link_note($sformatf("%0d beats of the link error table sent", link_error_count));
+  expect_link_errors(1, 0, 0, "at the end");
   link_wrap_up();
 endtask
 
