@@ -1458,7 +1458,7 @@ task automatic link_reset_steps_test(input int reset_side);
     end else if (step >= 2) begin
       int split_round;
       int hello_round;
-      hello_round = number_at(0, released + 2);
+      hello_round = number_at(survivor, released + 2);
       wait_number(1, hello_round + 3, 10);
       split_round = first_action(1, 0, ActSplit, go_round + 2);
       link_note($sformatf("dut_b splits the broken merge in round %0d", split_round));
