@@ -1,8 +1,8 @@
 // Neighbor link beats
 
 package lsc_link_pkg;
+  import lsc_tb_pkg::*;
 
-  localparam int NumLinkTags = 4;
   localparam int LinkQuietCycles = 16;
   localparam int LinkTimeoutMin = 8;
 
@@ -11,13 +11,6 @@ package lsc_link_pkg;
   localparam int KindGo = 1;
   localparam int KindSplitGo = 2;
   localparam int KindHello = 3;
-
-  // Roles and links in the instruction word
-  localparam int RoleLocal = 0;
-  localparam int RoleOwner = 1;
-  localparam int RolePartner = 2;
-  localparam int LinkEast = 0;
-  localparam int LinkWest = 1;
 
   typedef struct packed {
     logic erased;
