@@ -183,8 +183,8 @@ with its decoded fields, its readiness and its push order relative to the other
 heads. In the next cycle it raises the requests, claims contexts oldest first
 and counts, for each request, the older requests that will take a commit entry,
 and registers the result. The ranking that the phase-0 cycle uses is therefore
-taken from the heads of phase 62 and the held patches, releases and patch table
-of phase 63.
+taken from the heads of phase 62 and the held patches, releases and patch
+enables of phase 63.
 
 .. list-table:: What still counts at a boundary
    :header-rows: 1
@@ -196,7 +196,8 @@ of phase 63.
    * - A patch released by its conditional (``cond.release_patch`` high)
      - by phase 63
    * - A patch table update that takes effect at the boundary
-     - always
+     - always, but while a late mask frame is still open in phase 63 a patch
+       takes part only if both the old and the new table enable it
    * - A context released (``ctx_done``) or a reservation cancelled, for a
        local merge or measure
      - by phase 0

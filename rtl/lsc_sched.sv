@@ -30,7 +30,7 @@ module lsc_sched
   phase_t                      phase;
   round_t                      round;
   patch_cfg_t                  patch_cfg        [NumPatches];
-  patch_cfg_t                  patch_next       [NumPatches];
+  logic       [NumPatches-1:0] enable_next;
   logic                        frame_open;
 
   logic                        push_accept;
@@ -95,13 +95,14 @@ module lsc_sched
       .link_timeout  (ctrl.link_timeout),
       .patch_sw      (ctrl.patch),
       .frame_open    (frame_open),
+      .frame_busy    (mask_map.frame_busy),
       .cadence       (cadence),
       .running       (running),
       .boundary      (boundary),
       .phase         (phase),
       .round         (round),
       .patch_cfg     (patch_cfg),
-      .patch_next    (patch_next),
+      .enable_next   (enable_next),
       .session_active(ctrl.session_active),
       .sync_error    (events.sync_error)
   );
@@ -217,7 +218,7 @@ module lsc_sched
       .boundary       (boundary),
       .round          (round),
       .patch_cfg      (patch_cfg),
-      .cfg_next       (patch_next),
+      .enable_next    (enable_next),
       .head           (head),
       .head_rank      (head_rank),
       .pop            (pop),

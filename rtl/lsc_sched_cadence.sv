@@ -3,26 +3,27 @@
 module lsc_sched_cadence
   import lsc_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    round_sync,
-    input  logic                    run_set,
-    input  logic                    sync_en,
-    input  session_t                session,
-    input  round_t                  start_round,
-    input  phase_t                  deadline,
-    input  logic              [7:0] link_timeout,
-    input  patch_cfg_t              patch_sw      [NumPatches],
-    input  logic                    frame_open,
-           lsc_cadence_if.src       cadence,
-    output logic                    running,
-    output logic                    boundary,
-    output phase_t                  phase,
-    output round_t                  round,
-    output patch_cfg_t              patch_cfg     [NumPatches],
-    output patch_cfg_t              patch_next    [NumPatches],
-    output session_t                session_active,
-    output logic                    sync_error
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               round_sync,
+    input  logic                               run_set,
+    input  logic                               sync_en,
+    input  session_t                           session,
+    input  round_t                             start_round,
+    input  phase_t                             deadline,
+    input  logic              [           7:0] link_timeout,
+    input  patch_cfg_t                         patch_sw      [NumPatches],
+    input  logic                               frame_open,
+    input  logic                               frame_busy,
+           lsc_cadence_if.src                  cadence,
+    output logic                               running,
+    output logic                               boundary,
+    output phase_t                             phase,
+    output round_t                             round,
+    output patch_cfg_t                         patch_cfg     [NumPatches],
+    output logic              [NumPatches-1:0] enable_next,
+    output session_t                           session_active,
+    output logic                               sync_error
 );
 
   localparam phase_t LastPhase = phase_t'(RoundCycles - 1);
@@ -123,10 +124,17 @@ module lsc_sched_cadence
     end
   end
 
-  // Show the table of the next cycle, which the grant ranks against in phase 63
+  // Show the enables of the next cycle, which the grant ranks against in phase
+  // 63. Whether a late frame ends in this cycle depends on mask_tready, so
+  // while one is open a patch counts only if both tables enable it.
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
-      patch_next[p] = load_patch ? patch_sw[p] : patch_cfg[p];
+      enable_next[p] = patch_cfg[p].enable;
+      if (!running) begin
+        enable_next[p] = patch_sw[p].enable;
+      end else if (round_end) begin
+        enable_next[p] = patch_sw[p].enable && (!frame_busy || patch_cfg[p].enable);
+      end
     end
   end
 

@@ -4,50 +4,50 @@ module lsc_sched_request
   import lsc_pkg::*;
   import lsc_sched_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  head_t                       head         [NumPatches],
-    input  qidx_t                       head_rank    [NumPatches],
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  head_t                     head         [NumPatches],
+    input  qidx_t                     head_rank    [NumPatches],
     // Patch and context state
-    input  logic       [NumPatches-1:0] free,
-    input  logic       [NumPatches-1:0] ends_soon,
-    input  logic       [NumPatches-1:0] merge_end,
-    input  logic       [NumPatches-1:0] near_end,
-    input  ctx_t                        merge_ctx    [NumPatches],
-    input  logic       [NumPatches-1:0] held,
-    input  logic       [NumPatches-1:0] release_patch,
-    input  patch_cfg_t                  cfg_next     [NumPatches],
-    input  logic       [    NumCtx-1:0] ctx_free,
+    input  logic     [NumPatches-1:0] free,
+    input  logic     [NumPatches-1:0] ends_soon,
+    input  logic     [NumPatches-1:0] merge_end,
+    input  logic     [NumPatches-1:0] near_end,
+    input  ctx_t                      merge_ctx    [NumPatches],
+    input  logic     [NumPatches-1:0] held,
+    input  logic     [NumPatches-1:0] release_patch,
+    input  logic     [NumPatches-1:0] enable_next,
+    input  logic     [    NumCtx-1:0] ctx_free,
     // Pairings and order counters
-    input  pairing_t                    pair         [  NumPairs],
-    input  logic       [  NumPairs-1:0] pair_idle,
-    input  logic       [  NumPairs-1:0] ready_latched,
-    input  order_t                      started_all  [    NumCtx],
-    input  order_t                      started_cross[    NumCtx],
-    input  order_t                      started_tag  [  NumPairs],
-    input  logic       [  NumPairs-1:0] marked,
-    input  logic       [  NumLinks-1:0] hello,
-    input  logic       [  NumLinks-1:0] hello_prev,
+    input  pairing_t                  pair         [  NumPairs],
+    input  logic     [  NumPairs-1:0] pair_idle,
+    input  logic     [  NumPairs-1:0] ready_latched,
+    input  order_t                    started_all  [    NumCtx],
+    input  order_t                    started_cross[    NumCtx],
+    input  order_t                    started_tag  [  NumPairs],
+    input  logic     [  NumPairs-1:0] marked,
+    input  logic     [  NumLinks-1:0] hello,
+    input  logic     [  NumLinks-1:0] hello_prev,
     // Decoded heads, registered
-    output queued_t                     instr        [NumPatches],
-    output logic       [NumPatches-1:0] joined,
-    output logic       [NumPatches-1:0] linked,
-    output logic       [NumPatches-1:0] needs_entry,
-    output logic       [NumPatches-1:0] kind_reserve,
-    output logic       [NumPatches-1:0] kind_go,
-    output logic       [NumPatches-1:0] kind_split_go,
-    output logic       [NumPatches-1:0] kind_split,
+    output queued_t                   instr        [NumPatches],
+    output logic     [NumPatches-1:0] joined,
+    output logic     [NumPatches-1:0] linked,
+    output logic     [NumPatches-1:0] needs_entry,
+    output logic     [NumPatches-1:0] kind_reserve,
+    output logic     [NumPatches-1:0] kind_go,
+    output logic     [NumPatches-1:0] kind_split_go,
+    output logic     [NumPatches-1:0] kind_split,
     // Ranked requests, registered
-    output logic       [NumPatches-1:0] sure,
-    output logic       [NumPatches-1:0] late,
-    output logic       [           3:0] older_sure   [NumPatches],
-    output logic       [    NumCtx-1:0] older_late   [NumPatches],
-    output logic       [NumPatches-1:0] take_sel     [    NumCtx],
-    output logic       [NumPatches-1:0] split_sel    [    NumCtx],
+    output logic     [NumPatches-1:0] sure,
+    output logic     [NumPatches-1:0] late,
+    output logic     [           3:0] older_sure   [NumPatches],
+    output logic     [    NumCtx-1:0] older_late   [NumPatches],
+    output logic     [NumPatches-1:0] take_sel     [    NumCtx],
+    output logic     [NumPatches-1:0] split_sel    [    NumCtx],
     // Heads to retire
-    output logic       [NumPatches-1:0] retire_req,
-    output logic       [NumPatches-1:0] retire_commit,
-    output op_id_t                      retire_id    [NumPatches]
+    output logic     [NumPatches-1:0] retire_req,
+    output logic     [NumPatches-1:0] retire_commit,
+    output op_id_t                    retire_id    [NumPatches]
 );
 
   localparam int unsigned CountBits = 4;
@@ -172,8 +172,8 @@ module lsc_sched_request
       logic   partner_ok;
       patch_t b;
       b = instr[p].patch_b;
-      patch_ok = valid_q[p] && !(held[p] && !release_patch[p]) && cfg_next[p].enable;
-      partner_ok = valid_q[b] && !(held[b] && !release_patch[b]) && cfg_next[b].enable;
+      patch_ok = valid_q[p] && !(held[p] && !release_patch[p]) && enable_next[p];
+      partner_ok = valid_q[b] && !(held[b] && !release_patch[b]) && enable_next[b];
       request[p] = (ready_q[p] || kind_reserve[p] || kind_go[p] || kind_split_go[p] ||
                     kind_split[p]) && patch_ok && (!two[p] || partner_ok) &&
           !(linked[p] && (hello[instr[p].link_west] || hello_prev[instr[p].link_west]));
