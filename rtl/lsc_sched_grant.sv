@@ -310,7 +310,7 @@ module lsc_sched_grant
             entry: owner ? pair[k].merge_entry : '0,
             op_id: owner ? pair[k].merge_id : '0,
             parity_round: 1'b1,
-            last_round: owner && pair[k].length == dist_t'(1)
+            last_round: pair[k].length == dist_t'(1)
         };
       end
       if (start_split[k] || grant_split[k]) begin
@@ -470,7 +470,6 @@ module lsc_sched_grant
       logic split_start;
       logic [PortW-1:0] split_port;
       op_id_t split_id;
-      logic partner;
       mode_next[c] = CtxNone;
       ctx_left_next[c] = '0;
       plan_next[c] = '0;
@@ -479,7 +478,6 @@ module lsc_sched_grant
       split_port = '0;
       split_id = '0;
       ctx_start[c] = 1'b0;
-      partner = ctx_link[c].role == RolePartner;
       for (int i = 0; i < NumPatches; i++) begin
         if (take_sel[c][i] && grant[i]) begin
           mode_next[c] = (instr[i].opcode == OpMeasure) ? CtxMeasure : CtxMerge;
@@ -514,7 +512,7 @@ module lsc_sched_grant
         ctx_left_next[c] = ctx_shorten[c] ? '0 : ctx_left[c] - 1'b1;
         plan_next[c] = plan.ctx[c];
         plan_next[c].parity_round = 1'b0;
-        plan_next[c].last_round = (ctx_shorten[c] || ctx_left[c] == dist_t'(1)) && !partner;
+        plan_next[c].last_round = ctx_shorten[c] || ctx_left[c] == dist_t'(1);
         link_next[c] = ctx_link[c];
       end else if (mode[c] == CtxMerge || mode[c] == CtxMerged) begin
         plan_next[c].active = 1'b1;
