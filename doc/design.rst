@@ -181,15 +181,15 @@ A context whose plan carries a role in ``plan.xlink`` runs the same pipeline,
 and ``lsc_parity_xlink`` handles its pairing. The pairing (role, link, tag and
 epoch) is taken from the first plan that names it and is kept until the
 context is released, or until a plan names a different pairing for that
-context. The merged rounds between the last merge round and the
-split are neither reported nor settled. The owner tells them by their missing
-commit entry, and the partner by ``last_round``, which the plan sets in the
+context. The merged rounds between the last merge round and the split are
+neither reported nor settled. The owner tells them by their missing commit
+entry, and the partner by ``last_round``, which the plan must set in the
 partner's last merge round as in the owner's.
 
-A partner context sends one report per active round on its link and tag. The
-report is registered at the edge at which the round closes and is valid on
-``link_rep.tx_report`` for one cycle. The link endpoint loads it into its
-transmit register at the next edge. A partner context gives nothing to the
+A partner context sends one report for each merge round and one for its split
+round, on its link and tag. The report is registered at the edge at which the
+round closes and is valid on ``link_rep.tx_report`` for one cycle. The link
+endpoint loads it into its transmit register at the next edge. A partner context gives nothing to the
 commit unit, and its ``ctx_done`` pulses together with its split report.
 
 .. list-table:: Partner report
