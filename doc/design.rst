@@ -50,8 +50,9 @@ Units
      - Contents
    * - ``lsc_sched``
      - Cadence and bank pointer, instruction payload array with its free
-       list, per-patch index queues and head registers, push checks, per-patch
-       state machines, the phase-0 grant step, and the mask frame builder.
+       list, per-patch index queues with head and look-ahead registers, push
+       checks, per-patch state machines, the phase-0 grant step, and the mask
+       frame builder.
    * - ``lsc_ingest``
      - Four lane front ends, the three-bank round buffer, deadline and
        erasures, the event frame serializer and the lost-round rule.
@@ -68,7 +69,7 @@ Units
    * - ``lsc_frame``
      - X, Z and transform per patch, with the adjusted-update rule.
    * - ``lsc_ffwd``
-     - Sixteen conditionals, push-time capture with the commit bypass,
+     - Sixteen conditionals, push-time capture from the outcome table,
        arming, the age matrix and the issue port.
    * - ``lsc_regs``
      - APB slave, configuration, push pair, map window, outcome log,
@@ -319,8 +320,10 @@ of phase 63.
 A change that comes later takes part in the next boundary. In the final stage
 a request is granted when its context was free at ranking or is free now, and
 its count of older entry takers, plus the older local takers of contexts freed
-since the ranking, less the cross-instance takers withdrawn by a HELLO, is
-below the free entry count.
+since the ranking, is below the free entry count. A request withdrawn by a
+HELLO in phase 62 or 63 is left out of that count. One withdrawn by a HELLO in
+the phase-0 cycle itself still counts, so a younger request can then wait a
+round although an entry was free.
 
 Commit and feed-forward
 -----------------------
@@ -361,13 +364,22 @@ taken is dropped in the same cycle, so its patch is released in the next. A
 decided, taken conditional is selected from the armed register in the next
 cycle, so its issue beat is valid from phase 2 when it arms in phase 0.
 
+Each patch queue keeps the instruction behind its head in a look-ahead
+register, so that it heads the queue in the cycle after the head leaves. The
+queue refills these registers from the payload array, one read per cycle for
+all patches in turn, and a read that lands on an empty queue is shown as its
+head in the cycle in which it arrives.
+
 Push
 ----
 
 A push reaches the scheduler in the APB access cycle of the ``INSTR_HI``
 write. The scheduler, the outcome table lookup and the feed-forward unit answer
 in the same cycle, and ``push_ok`` gives ``pslverr``. ``cond.push_accept`` and
-``otab.set_valid`` pulse in that cycle for an accepted push.
+``otab.set_valid`` pulse in that cycle for an accepted push. The outcome table
+takes a commit at the commit edge, a cycle ahead of ``commit_bus``, so a
+conditional pushed while ``commit_bus`` carries one of its IDs finds that
+outcome in the table.
 
 Round timing budget
 ===================
