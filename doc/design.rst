@@ -214,7 +214,7 @@ commit unit, and its ``ctx_done`` pulses together with its split report.
 An owner context counts its active rounds as their read-out windows open, and
 counts the reports that it accepts. The ``k``-th report belongs to the
 ``k``-th active round. A round is settled by the first of these events, and
-only after its own half has closed:
+never before phase ``D+3`` of its own read-out round, as a local round is:
 
 .. list-table:: Owner settlement
    :header-rows: 1
@@ -237,10 +237,12 @@ The timeout can fall up to four rounds after the read-out round (``T`` up to
 255), so the unit keeps up to eight unsettled rounds per context and one timer
 per read-out round, apart from the read-out window.
 
-At settlement the owner gives the commit unit:
+In a parity round the owner gives the commit unit ``par_*`` as soon as its
+own half has closed and the report is in, which can be ahead of the
+settlement, or else at the settlement. The value is the owner's own raw parity
+XOR the partner's parity, with the erased flag of either half. At settlement
+the owner gives:
 
-* ``par_*`` in a parity round, with the owner's own raw parity XOR the
-  partner's parity and the erased flag of either half,
 * ``era_*`` when either half was erased or the report is missing,
 * ``end_*`` when the operation's last active round is settled,
 * ``ctx_done`` when the split round is settled.

@@ -330,7 +330,7 @@ module lsc_parity
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
-      if (settle[c]) begin
+      if (settle[c] || settle_par[c]) begin
         parity_res.par_entry[c]  <= settle_entry[c];
         parity_res.par_value[c]  <= settle_value[c];
         parity_res.par_erased[c] <= settle_erased[c];

@@ -79,9 +79,11 @@ module lsc_parity_xlink
   logic               slot_own_in  [  NumCtx] [    Pending];
   logic               slot_own_par [  NumCtx] [    Pending];
   logic               slot_own_era [  NumCtx] [    Pending];
+  logic               slot_drained [  NumCtx] [    Pending];
 
   // Report of the head round that came before its own close
   logic               held         [  NumCtx];
+  logic               par_sent     [  NumCtx];
   logic               held_parity  [  NumCtx];
   logic               held_erased  [  NumCtx];
 
@@ -190,10 +192,13 @@ module lsc_parity_xlink
     end
   end
 
-  // Settle the head round with its report, at its timeout, or at once once broken
+  // Settle the head round once its own window has drained, with its report,
+  // at its timeout, or at once once broken. The parity of a parity round goes
+  // out as soon as both halves are in, which can be ahead of the settlement.
   logic own_in     [NumCtx];
   logic own_par    [NumCtx];
   logic own_era    [NumCtx];
+  logic drained    [NumCtx];
   logic rep_in     [NumCtx];
   logic rep_par    [NumCtx];
   logic rep_era    [NumCtx];
@@ -205,23 +210,27 @@ module lsc_parity_xlink
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       pending_idx_t timer;
-      logic         own_now;
+      logic         head_now;
+      logic         head_owned;
       timer = slot_round[c][head[c]];
-      own_now = own_close[c] && (head[c] == tail[c]);
+      head_now = tail_live[c] && (head[c] == tail[c]);
+      head_owned = pair_run[c] && pair_owner[c] && head_live[c];
 
-      own_in[c] = slot_own_in[c][head[c]] || own_now;
+      own_in[c] = slot_own_in[c][head[c]] || (own_close[c] && head_now);
       own_par[c] = slot_own_in[c][head[c]] ? slot_own_par[c][head[c]] : close_parity[c];
       own_era[c] = slot_own_in[c][head[c]] ? slot_own_era[c][head[c]] : close_erased[c];
+      drained[c] = slot_drained[c][head[c]] || (drain && head_now);
       rep_in[c] = held[c] || take[c];
       rep_par[c] = held[c] ? held_parity[c] : ctx_report[c].parity;
       rep_era[c] = held[c] ? held_erased[c] : ctx_report[c].erased;
       timed_out[c] = timer_fire[timer] || timer_expired[timer];
 
-      settle[c]  = pair_run[c] && pair_owner[c] && head_live[c] && own_in[c]
+      settle[c]  = head_owned && own_in[c] && drained[c]
           && (rep_in[c] || pair_broken[c] || timed_out[c]);
       missing[c] = !rep_in[c];
 
-      settle_par[c] = settle[c] && slot_partial[c][head[c]];
+      settle_par[c] = head_owned && slot_partial[c][head[c]] && !par_sent[c] && own_in[c]
+          && (rep_in[c] || settle[c]);
       settle_value[c] = own_par[c] ^ (rep_in[c] && rep_par[c]);
       settle_erased[c] = own_era[c] || missing[c] || rep_era[c];
       settle_era[c] = settle[c] && settle_erased[c];
@@ -375,6 +384,7 @@ module lsc_parity_xlink
         reports[c]   <= '0;
         tail_live[c] <= 1'b0;
         held[c]      <= 1'b0;
+        par_sent[c]  <= 1'b0;
       end
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
@@ -383,6 +393,7 @@ module lsc_parity_xlink
           settled[c] <= '0;
           reports[c] <= '0;
           held[c]    <= 1'b0;
+          par_sent[c] <= 1'b0;
         end else begin
           if (alloc[c]) begin
             begun[c] <= begun[c] + index_t'(1);
@@ -394,6 +405,7 @@ module lsc_parity_xlink
             reports[c] <= reports[c] + index_t'(1);
           end
           held[c] <= !settle[c] && (held[c] || take[c]);
+          par_sent[c] <= !settle[c] && (par_sent[c] || settle_par[c]);
         end
         if (open_start) begin
           tail_live[c] <= alloc[c];
@@ -440,13 +452,18 @@ module lsc_parity_xlink
     if (!rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
         for (int s = 0; s < Pending; s++) begin
-          slot_own_in[c][s] <= 1'b0;
+          slot_own_in[c][s]  <= 1'b0;
+          slot_drained[c][s] <= 1'b0;
         end
       end
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         if (alloc[c]) begin
-          slot_own_in[c][begun[c][PendingW-1:0]] <= 1'b0;
+          slot_own_in[c][begun[c][PendingW-1:0]]  <= 1'b0;
+          slot_drained[c][begun[c][PendingW-1:0]] <= 1'b0;
+        end
+        if (drain && tail_live[c]) begin
+          slot_drained[c][tail[c]] <= 1'b1;
         end
         if (own_close[c]) begin
           slot_own_in[c][tail[c]] <= 1'b1;
