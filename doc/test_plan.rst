@@ -214,7 +214,7 @@ coverage`` counts them among Verilator's user coverage points. A name with
        ``c_stale_other_then_current``
    * - A seam word missing in the third of five merge rounds
      - ``erasure_late_round``
-     - ``lsc_commit_checker``: ``g_erasure[k].c_erasure_third_of_five``
+     - ``lsc_commit_checker``: ``c_erasure_third_of_five``
 
 The commit checker also covers ``c_commit_prompt``, a final record that
 finds its parity and end already in and commits at the next edge, so that

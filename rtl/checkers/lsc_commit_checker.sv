@@ -391,12 +391,17 @@ module lsc_commit_checker
   c_stale_other_then_current :
   cover property (@(posedge clk) disable iff (!rst_n) cor_current && (cor_hit & stale_other) != '0);
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_erasure
-    c_erasure_third_of_five :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        end_valid[c] && rounds[end_entry[c]] == RoundCountW'(FiveRoundEnd)
-        && erased_at[end_entry[c]][ThirdRoundErasure]);
+  logic [NumCtx-1:0] third_of_five;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      third_of_five[c] = end_valid[c] && rounds[end_entry[c]] == RoundCountW'(FiveRoundEnd)
+          && erased_at[end_entry[c]][ThirdRoundErasure];
+    end
   end
+
+  c_erasure_third_of_five :
+  cover property (@(posedge clk) disable iff (!rst_n) third_of_five != '0);
 
   c_commit_prompt :
   cover property (@(posedge clk) disable iff (!rst_n) prompt_q[RecordStages-1]);
