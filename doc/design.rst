@@ -201,11 +201,13 @@ taken is dropped in the same cycle, so its patch is released in the next. A
 decided, taken conditional is selected from the armed register in the next
 cycle, so its issue beat is valid from phase 2 when it arms in phase 0.
 
-Each patch queue keeps the instruction behind its head in a look-ahead
-register, so that it heads the queue in the cycle after the head leaves. The
-queue refills these registers from the payload array, one read per cycle for
-all patches in turn, and a read that lands on an empty queue is shown as its
-head in the cycle in which it arrives.
+Each patch queue keeps the two instructions behind its head in look-ahead
+registers, so that the next one heads the queue in the cycle after the head
+leaves. The queue refills these registers from the payload array, one read
+per cycle for all patches in turn. Three registers let a run of conditionals
+on one patch arm one per cycle, although a read takes two cycles to reach the
+head. The head is never bypassed from the read data, because the grant path
+from the head registers has no slack to spare.
 
 Push
 ----

@@ -780,12 +780,12 @@ directly behind another one arms in the release cycle when its patch is free.
 A conditional that is already decided not taken when it arms releases its
 patch in the next cycle, so a run of them also arms one per cycle.
 
-The block keeps the first two instructions of each patch's queue in registers
-and reads the others from its instruction store, one per cycle for all patches
-in turn. The arming cycles above are exact while no other patch has had more
-than two instructions queued in the last 16 cycles. Otherwise reads for other
-patches can come first, and a conditional can arm up to 7 cycles later than
-given above.
+The block keeps the first three instructions of each patch's queue in
+registers and reads the others from its instruction store, one per cycle for
+all patches in turn. The arming cycles above are exact while no other patch
+has had more than three instructions queued in the last 24 cycles. Otherwise
+reads for other patches can come first, and a conditional can arm up to 7
+cycles later than given above.
 
 An armed, decided, taken non-Pauli conditional waits for the issue port. The
 port sends one beat per cycle, always the oldest waiting conditional by push

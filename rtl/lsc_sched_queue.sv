@@ -18,34 +18,32 @@ module lsc_sched_queue
 
   localparam int unsigned PayloadW = $bits(queued_t);
   localparam int unsigned PatchCountW = $clog2(NumPatches + 1);
-  localparam int unsigned SlotItems = 4;
+  localparam int unsigned HeadSlots = 3;
+  localparam int unsigned SlotItems = HeadSlots + 2;
 
   // Payload entries in use and their push order among live entries
   logic    [ QueueDepth-1:0] live;
   logic    [ QueueDepth-1:0] occupied;
   logic    [       QueueW:0] level_held;
-  qidx_t                     rank           [QueueDepth];
+  qidx_t                     rank         [QueueDepth];
 
   // Index queues
-  qidx_t                     fifo_mem       [NumPatches] [QueueDepth];
-  qidx_t                     fetch_ptr      [NumPatches];
-  qidx_t                     wr_ptr         [NumPatches];
-  logic    [       QueueW:0] fifo_count     [NumPatches];
-  logic    [       QueueW:0] unfetched      [NumPatches];
-  qidx_t                     first          [NumPatches];
+  qidx_t                     fifo_mem     [NumPatches] [QueueDepth];
+  qidx_t                     fetch_ptr    [NumPatches];
+  qidx_t                     wr_ptr       [NumPatches];
+  logic    [       QueueW:0] fifo_count   [NumPatches];
+  logic    [       QueueW:0] unfetched    [NumPatches];
+  qidx_t                     first        [NumPatches];
 
-  // Head and look-ahead registers
-  logic    [ NumPatches-1:0] front_valid;
-  qidx_t                     front_entry    [NumPatches];
-  queued_t                   front_payload  [NumPatches];
-  logic    [ NumPatches-1:0] next_valid;
-  qidx_t                     next_entry     [NumPatches];
-  queued_t                   next_payload   [NumPatches];
+  // Head and look-ahead registers, slot 0 the head
+  logic    [  HeadSlots-1:0] slot_valid   [NumPatches];
+  qidx_t                     slot_entry   [NumPatches] [ HeadSlots];
+  queued_t                   slot_payload [NumPatches] [ HeadSlots];
 
   // Heads as the grant sees them
   logic    [ NumPatches-1:0] head_valid;
-  qidx_t                     head_entry     [NumPatches];
-  queued_t                   head_payload   [NumPatches];
+  qidx_t                     head_entry   [NumPatches];
+  queued_t                   head_payload [NumPatches];
 
   // Refill read in flight
   logic                      refill_valid;
@@ -56,12 +54,9 @@ module lsc_sched_queue
   logic    [ NumPatches-1:0] arrive;
   logic    [ NumPatches-1:0] direct;
   logic    [ NumPatches-1:0] room;
-  logic    [ NumPatches-1:0] front_valid_d;
-  logic    [ NumPatches-1:0] next_valid_d;
-  qidx_t                     front_entry_d  [NumPatches];
-  qidx_t                     next_entry_d   [NumPatches];
-  queued_t                   front_payload_d[NumPatches];
-  queued_t                   next_payload_d [NumPatches];
+  logic    [  HeadSlots-1:0] kept_valid   [NumPatches];
+  qidx_t                     kept_entry   [NumPatches] [ HeadSlots];
+  queued_t                   kept_payload [NumPatches] [ HeadSlots];
   patch_t                    read_patch;
   queued_t                   read_data;
 
@@ -71,8 +66,8 @@ module lsc_sched_queue
 
   // Entries freed last cycle, applied to the ranks this cycle
   logic    [ NumPatches-1:0] freeing;
-  qidx_t                     freeing_entry  [NumPatches];
-  qidx_t                     freeing_rank   [NumPatches];
+  qidx_t                     freeing_entry[NumPatches];
+  qidx_t                     freeing_rank [NumPatches];
   logic    [ QueueDepth-1:0] free_mask;
   logic    [PatchCountW-1:0] free_count;
   logic    [       QueueW:0] live_count;
@@ -211,7 +206,7 @@ module lsc_sched_queue
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       arrive[p] = refill_valid && refill_patch == patch_t'(p);
-      room[p]   = !next_valid[p] && !(front_valid[p] && arrive[p]);
+      room[p]   = !slot_valid[p][HeadSlots-1] && !(slot_valid[p][HeadSlots-2] && arrive[p]);
     end
   end
 
@@ -232,67 +227,54 @@ module lsc_sched_queue
     end
   end
 
-  // Load a push straight into the registers when nothing is waiting ahead of
-  // it. A pop of this cycle makes room, but only here, to keep the pop off the
-  // read address path.
+  // Load a push straight into the registers when nothing is waiting ahead of it
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
-      direct[p] = push_en && push_patches[p] && unfetched[p] == '0 && (room[p] || pop_valid[p]);
+      direct[p] = push_en && push_patches[p] && unfetched[p] == '0 && room[p];
     end
   end
 
-  // Show a read that lands on an empty queue as its head in the same cycle,
-  // so that an instruction behind one that has just left can arm at once
+  // Show the head from its register alone. A read that lands on an empty
+  // queue waits a cycle, because a bypass here lengthens the grant path.
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
-      if (front_valid[p]) begin
-        head_valid[p]   = 1'b1;
-        head_entry[p]   = front_entry[p];
-        head_payload[p] = front_payload[p];
-      end else begin
-        head_valid[p]   = arrive[p];
-        head_entry[p]   = refill_entry;
-        head_payload[p] = read_data;
+      head_valid[p]   = slot_valid[p][0];
+      head_entry[p]   = slot_entry[p][0];
+      head_payload[p] = slot_payload[p][0];
+    end
+  end
+
+  // Keep the registers, the read data and the push in queue order. The pop
+  // comes late from the grant, so it only picks between two finished lists.
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      logic        [SlotItems-1:0] item_valid;
+      qidx_t                       item_entry  [SlotItems];
+      queued_t                     item_payload[SlotItems];
+      int unsigned                 filled;
+
+      item_valid = {direct[p], arrive[p], slot_valid[p]};
+      for (int i = 0; i < HeadSlots; i++) begin
+        item_entry[i]   = slot_entry[p][i];
+        item_payload[i] = slot_payload[p][i];
       end
-    end
-  end
+      item_entry[HeadSlots]     = refill_entry;
+      item_payload[HeadSlots]   = read_data;
+      item_entry[HeadSlots+1]   = alloc_idx;
+      item_payload[HeadSlots+1] = push_entry;
 
-  // Keep the first two of head, look-ahead, read data and push, in queue
-  // order, after a pop
-  always_comb begin
-    for (int p = 0; p < NumPatches; p++) begin
-      logic    [SlotItems-1:0] item_valid;
-      qidx_t                   item_entry   [SlotItems];
-      queued_t                 item_payload [SlotItems];
-      logic                    skip;
-      logic                    filled_front;
-
-      item_valid = {direct[p], arrive[p], next_valid[p], front_valid[p]};
-      item_entry = '{front_entry[p], next_entry[p], refill_entry, alloc_idx};
-      item_payload = '{front_payload[p], next_payload[p], read_data, push_entry};
-
-      skip = pop_valid[p];
-      filled_front = 1'b0;
-      front_valid_d[p] = 1'b0;
-      next_valid_d[p] = 1'b0;
-      front_entry_d[p] = item_entry[0];
-      next_entry_d[p] = item_entry[1];
-      front_payload_d[p] = item_payload[0];
-      next_payload_d[p] = item_payload[1];
+      filled                    = 0;
+      kept_valid[p]             = '0;
+      for (int k = 0; k < HeadSlots; k++) begin
+        kept_entry[p][k]   = slot_entry[p][k];
+        kept_payload[p][k] = slot_payload[p][k];
+      end
       for (int i = 0; i < SlotItems; i++) begin
-        if (item_valid[i]) begin
-          if (skip) begin
-            skip = 1'b0;
-          end else if (!filled_front) begin
-            filled_front = 1'b1;
-            front_valid_d[p] = 1'b1;
-            front_entry_d[p] = item_entry[i];
-            front_payload_d[p] = item_payload[i];
-          end else begin
-            next_valid_d[p]   = 1'b1;
-            next_entry_d[p]   = item_entry[i];
-            next_payload_d[p] = item_payload[i];
-          end
+        if (item_valid[i] && filled < HeadSlots) begin
+          kept_valid[p][filled]   = 1'b1;
+          kept_entry[p][filled]   = item_entry[i];
+          kept_payload[p][filled] = item_payload[i];
+          filled++;
         end
       end
     end
@@ -305,11 +287,11 @@ module lsc_sched_queue
       refill_patch <= '0;
       refill_entry <= '0;
       refill_next  <= '0;
-      front_valid  <= '0;
-      next_valid   <= '0;
       for (int p = 0; p < NumPatches; p++) begin
-        front_entry[p] <= '0;
-        next_entry[p]  <= '0;
+        slot_valid[p] <= '0;
+        for (int k = 0; k < HeadSlots; k++) begin
+          slot_entry[p][k] <= '0;
+        end
       end
     end else begin
       refill_valid <= read_en;
@@ -318,11 +300,16 @@ module lsc_sched_queue
         refill_entry <= first[read_patch];
         refill_next  <= read_patch + 1'b1;
       end
-      front_valid <= front_valid_d;
-      next_valid  <= next_valid_d;
       for (int p = 0; p < NumPatches; p++) begin
-        front_entry[p] <= front_entry_d[p];
-        next_entry[p]  <= next_entry_d[p];
+        if (pop_valid[p]) begin
+          slot_valid[p] <= kept_valid[p] >> 1;
+          for (int k = 0; k < HeadSlots - 1; k++) begin
+            slot_entry[p][k] <= kept_entry[p][k+1];
+          end
+        end else begin
+          slot_valid[p] <= kept_valid[p];
+          slot_entry[p] <= kept_entry[p];
+        end
       end
     end
   end
@@ -330,8 +317,13 @@ module lsc_sched_queue
   // Load the payloads alongside
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPatches; p++) begin
-      front_payload[p] <= front_payload_d[p];
-      next_payload[p]  <= next_payload_d[p];
+      if (pop_valid[p]) begin
+        for (int k = 0; k < HeadSlots - 1; k++) begin
+          slot_payload[p][k] <= kept_payload[p][k+1];
+        end
+      end else begin
+        slot_payload[p] <= kept_payload[p];
+      end
     end
   end
 
