@@ -200,6 +200,9 @@ conditional that is due is never passed by a younger one.
        followed by its split, an S conditional on the merge, a non-Pauli
        conditional on both IDs and a Pauli conditional. Both halves must merge
        and split in the same rounds.
+   * - ``cross_split_late``
+     - The splits are pushed three rounds after the last merge round, so the
+       seam stays merged. The partner must report no merged round.
    * - ``cross_partial_last``
      - The partner's seam words of every parity round arrive after all of the
        owner's words, at phase 30, 40 and 47 in turn.

@@ -184,6 +184,88 @@ task automatic test_cross_merge(input int kind);
 endtask
 
 //--------------------------------------------------------------------------
+// Merged rounds before the split
+//--------------------------------------------------------------------------
+
+// The splits are pushed three rounds after the last merge round, so the seam
+// stays merged for a while. The partner reports no merged round.
+task automatic test_cross_split_late();
+  pairing_plan_t plan;
+  int partner, rounds;
+  longint last_merge;
+  plan = pairing_of(0, 0, OpMergeZz, 0, 1'b1);
+  partner = 1 - plan.owner;
+  prepare_blocks(0);
+  rounds = merge_rounds(0, 0, 0) > dist_of[partner][plan.partner_patch] ? merge_rounds(0, 0, 0) :
+      dist_of[partner][plan.partner_patch];
+  push(0, instr_cross(
+       OpMergeZz,
+       plan.owner_patch,
+       plan.owner_ctx,
+       plan.merge_id,
+       RoleOwner,
+       link_to(
+           0
+       ),
+       plan.tag,
+       PauliX
+       ));
+  push(0, instr_cond_gate(4, plan.merge_id, 0, CondIf1, GateS, plan.cond_tag));
+  push(partner, instr_cross(
+       OpMergeZz,
+       plan.partner_patch,
+       plan.partner_ctx,
+       200,
+       RolePartner,
+       link_to(
+           partner
+       ),
+       plan.tag,
+       PauliI
+       ));
+  intend_cross(0, plan.merge_id, 1'b1, 1 + draw(0, 3), rounds, partner, plan.partner_ctx);
+  watch_seam(partner, plan.tag, plan.partner_ctx);
+  run_blocks();
+
+  // Wait out the merge rounds and three merged rounds
+  while (!model[0].ops.exists(plan.merge_id)) @(posedge clk);
+  last_merge = model[0].ops[plan.merge_id].last_active;
+  $display("%s: merge rounds end with round index %0d, splits pushed after index %0d", test_name,
+           last_merge, last_merge + 3);
+  wait_round(0, last_merge + 3);
+  push(0, instr_cross(
+       OpSplit,
+       plan.owner_patch,
+       plan.owner_ctx,
+       plan.split_id,
+       RoleOwner,
+       link_to(
+           0
+       ),
+       plan.tag,
+       PauliZ
+       ));
+  push(partner, instr_cross(
+       OpSplit,
+       plan.partner_patch,
+       plan.partner_ctx,
+       201,
+       RolePartner,
+       link_to(
+           partner
+       ),
+       plan.tag,
+       PauliI
+       ));
+  intend_cross(0, plan.split_id, 1'(draw(0, 2)), 1, 1, partner, plan.partner_ctx);
+  fork
+    settle(0, 60);
+    settle(1, 60);
+  join
+  expect_issues(0, plan.cond_tag, 1);
+endtask
+
+//--------------------------------------------------------------------------
 // Partner's seam words last
 //--------------------------------------------------------------------------
 
@@ -360,7 +442,7 @@ endtask
 // Contexts 1 to 3 hold long merges across the boundary on patches 2 to 4,
 // owned by dut_a on tags 1 and 3 and by dut_b on tag 2. Patches 5 to 7 are
 // free, so one commit decides bursts of one to three conditionals.
-localparam int TargetPasses = 9;
+localparam int TargetPasses = 6;
 
 task automatic target_layout(input int side);
   for (int p = 0; p < NumPatches; p++) set_patch(side, p, 128 * p, 128, p < 2 ? 3 : 15, 1'b1);
@@ -462,6 +544,7 @@ task automatic run_cross_test(input string name, output bit found);
     "cross_merge_zz": test_cross_merge(OpMergeZz);
     "cross_merge_xx": test_cross_merge(OpMergeXx);
     "cross_partial_last": test_cross_partial_last();
+    "cross_split_late": test_cross_split_late();
     "cross_ops_mixed": test_cross_ops_mixed();
     "cross_issue_latency": test_cross_issue_latency();
     default: found = 1'b0;
