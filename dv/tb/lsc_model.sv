@@ -141,6 +141,7 @@ package lsc_model_pkg;
     int basis;
     int hold;
     longint release_cycle;
+    longint head_from;
     bit cross_held;
     longint cross_start;
     int cross_length;
@@ -205,6 +206,7 @@ package lsc_model_pkg;
     bit unreliable1;
     bit armed;
     longint arm_cycle;
+    int arm_slack;
     logic [3:0] t0;
     bit decided;
     longint decide_cycle;
@@ -380,6 +382,7 @@ package lsc_model_pkg;
     cond_t conds[int];
     int retired[$];
     logic [1:0] frame[NumPatches];
+    longint queue_long_cycle[NumPatches];
     logic [3:0] xform[NumPatches];
     longint frame_uncertain_until;
     longint issue_valid_since;
@@ -492,6 +495,7 @@ package lsc_model_pkg;
             basis: 0,
             hold: -1,
             release_cycle: Never,
+            head_from: 0,
             cross_held: 1'b0,
             cross_start: Never,
             cross_length: 0,
@@ -501,6 +505,7 @@ package lsc_model_pkg;
         };
         open_merge[p] = 1'b0;
         open_merge_cross[p] = 1'b0;
+        queue_long_cycle[p] = -100;
         frame[p] = PauliI;
         xform[p] = XformIdentity;
       end
@@ -1696,6 +1701,7 @@ package lsc_model_pkg;
       end
       c.armed = 1'b0;
       c.arm_cycle = Never;
+      c.arm_slack = 0;
       c.t0 = XformIdentity;
       c.decided = 1'b0;
       c.decide_cycle = Never;
@@ -1730,7 +1736,7 @@ package lsc_model_pkg;
       if (conds[seq].pauli_kind) begin
         if (conds[seq].taken) begin
           apply_pauli(p, conds[seq].pauli, conds[seq].t0);
-          frame_uncertain_until = cycle + 4;
+          frame_uncertain_until = cycle + 4 + conds[seq].arm_slack;
         end
         conds[seq].done = 1'b1;
         retired.push_back(seq);
@@ -1774,31 +1780,46 @@ package lsc_model_pkg;
           patches[p].release_cycle = Never;
         end
 
-        // Arm the conditionals that head the queue
-        while (patch_queue[p].size() > 0 && conds.exists(
-            patch_queue[p][0]
-        ) && patches[p].hold < 0) begin
+        // Arm the conditional that heads the queue, one per patch and cycle
+        if (patch_queue[p].size() > 0 && conds.exists(
+                patch_queue[p][0]
+            ) && patches[p].hold < 0 && patches[p].head_from <= cycle) begin
           int seq;
           seq = patch_queue[p][0];
           if (conds[seq].pauli_kind) begin
-            conds[seq].armed = 1'b1;
-            conds[seq].arm_cycle = cycle;
-            conds[seq].t0 = xform[p];
+            arm(p, seq);
             void'(patch_queue[p].pop_front());
+            patches[p].head_from = cycle + 1;
             finish_if_ready(seq);
-          end else begin
-            if (!patch_enable[p] || patch_has_operation(p)) break;
-            conds[seq].armed = 1'b1;
-            conds[seq].arm_cycle = cycle;
-            conds[seq].t0 = xform[p];
-            trace($sformatf("conditional tag %0d armed on patch %0d", conds[seq].tag, p));
+          end else if (patch_enable[p] && !patch_has_operation(p)) begin
+            arm(p, seq);
             patches[p].hold = seq;
             patches[p].release_cycle = Never;
             finish_if_ready(seq);
-            break;
           end
         end
       end
+
+      // Note the patches with more than two queued instructions
+      for (int p = 0; p < NumPatches; p++)
+      if (patch_queue[p].size() > 2) queue_long_cycle[p] = cycle;
+    endfunction
+
+    // The arming cycle is exact while no other patch has had more than two
+    // instructions queued in the last 16 cycles, else it may be up to 7 later
+    function void arm(int p, int seq);
+      conds[seq].armed = 1'b1;
+      conds[seq].arm_cycle = cycle;
+      conds[seq].t0 = xform[p];
+      conds[seq].arm_slack = 0;
+      for (int q = 0; q < NumPatches; q++)
+      if (q != p && queue_long_cycle[q] >= cycle - 16) conds[seq].arm_slack = 7;
+      trace($sformatf(
+            "conditional tag %0d armed on patch %0d%s",
+            conds[seq].tag,
+            p,
+            conds[seq].arm_slack > 0 ? ", up to 7 cycles late" : ""
+            ));
     endfunction
 
     //------------------------------------------------------------------------
@@ -2928,6 +2949,11 @@ package lsc_model_pkg;
           conds[s].arm_cycle) + 2;
     endfunction
 
+    // Cycles by which a late arming may move the beat
+    function int issue_slack(int s);
+      return conds[s].arm_cycle >= conds[s].decide_cycle ? conds[s].arm_slack : 0;
+    endfunction
+
     function bit issue_waiting(int s);
       return !conds[s].pauli_kind && !conds[s].issued && conds[s].decided && conds[s].taken
           && conds[s].armed;
@@ -2952,7 +2978,7 @@ package lsc_model_pkg;
                c.arm_cycle,
                c.decide_cycle
                ));
-      else if (issue_idle_cycle >= due)
+      else if (issue_idle_cycle >= due + issue_slack(found))
         report($sformatf(
                "issue of tag %0d valid in cycle %0d, expected in cycle %0d (armed %0d, decided %0d), the port was idle in cycle %0d",
                c.tag,
@@ -2963,7 +2989,13 @@ package lsc_model_pkg;
                issue_idle_cycle
                ));
       foreach (conds[s])
-      if (s < found && issue_waiting(s) && conds[s].decide_exact && issue_due(s) <= valid_from)
+      if (s < found && issue_waiting(
+              s
+          ) && conds[s].decide_exact && issue_due(
+              s
+          ) + issue_slack(
+              s
+          ) <= valid_from)
         report($sformatf(
                "issue of tag %0d (push %0d, valid from %0d) went ahead of the older tag %0d (push %0d, due in cycle %0d)",
                c.tag,
