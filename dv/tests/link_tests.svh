@@ -748,6 +748,16 @@ task automatic link_split_entry_reserved_test();
   end
   expect_commit(0, 2, 0, 20, "split");
   expect_commit(0, 60, 0, 30, "measure behind the split");
+
+  // The merged rounds while the split waited are not reported
+  if (wire_count(1, -1, 0, 0, cycle) != 4)
+    fail($sformatf(
+         "dut_b sent %0d reports for a merge of 3 rounds and its split",
+         wire_count(
+             1, -1, 0, 0, cycle
+         )
+         ));
+  expect_link_errors(0, 0, 0, "after the split");
   link_wrap_up();
 endtask
 
