@@ -101,7 +101,8 @@ link of ``dut_b``). The neighbor model sends any beat in a chosen cycle,
 including malformed ones, decodes and checks every beat that the block sends,
 and can act as the owner or the partner of one tag, so that you can place a
 report or a GO in an exact phase. The protocol monitor
-(``dv/tb/lsc_link_monitor.sv``) checks the link between the blocks: HELLO in
+(``dv/tb/lsc_link_monitor.sv``), once it is instantiated in ``dv/tb/tb.sv``,
+checks the link between the blocks: HELLO in
 the second cycle after a reset and nothing before it, the format of every
 beat, control beats of a phase-0 decision in phases 1 to 8, reports by phase
 ``D+5`` of their sender, and the epochs of READY, GO, SPLIT-GO and reports.
