@@ -50,8 +50,9 @@ Units
      - Contents
    * - ``lsc_sched``
      - Cadence and bank pointer, instruction payload array with its free
-       list, per-patch index queues and head registers, push checks, per-patch
-       state machines, the phase-0 grant step, and the mask frame builder.
+       list, per-patch index queues with head and look-ahead registers, push
+       checks, per-patch state machines, the phase-0 grant step, and the mask
+       frame builder.
    * - ``lsc_ingest``
      - Four lane front ends, the three-bank round buffer, deadline and
        erasures, the event frame serializer and the lost-round rule.
@@ -64,11 +65,11 @@ Units
        and the owner and partner roles of cross-instance merges.
    * - ``lsc_commit``
      - Sixteen commit entries, the correction record match, exactly-once
-       commit, and the 256-entry outcome table.
+       commit, the retire path, and the 256-entry outcome table.
    * - ``lsc_frame``
      - X, Z and transform per patch, with the adjusted-update rule.
    * - ``lsc_ffwd``
-     - Sixteen conditionals, push-time capture with the commit bypass,
+     - Sixteen conditionals, push-time capture from the outcome table,
        arming, the age matrix and the issue port.
    * - ``lsc_regs``
      - APB slave, configuration, push pair, map window, outcome log,
@@ -180,8 +181,11 @@ Cross-instance contexts
 A context whose plan carries a role in ``plan.xlink`` runs the same pipeline,
 and ``lsc_parity_xlink`` handles its pairing. The pairing (role, link, tag and
 epoch) is taken from the first plan that names it and is kept until the
-context is released. The merged rounds between the last merge round and the
-split are not active, so they are neither reported nor settled.
+context is released, or until a plan names a different pairing for that
+context. The merged rounds between the last merge round and the
+split are neither reported nor settled. The owner tells them by their missing
+commit entry, and the partner by ``last_round``, which the plan sets in the
+partner's last merge round as in the owner's.
 
 A partner context sends one report per active round on its link and tag. The
 report is registered at the edge at which the round closes and is valid on
@@ -316,8 +320,10 @@ of phase 63.
 A change that comes later takes part in the next boundary. In the final stage
 a request is granted when its context was free at ranking or is free now, and
 its count of older entry takers, plus the older local takers of contexts freed
-since the ranking, less the cross-instance takers withdrawn by a HELLO, is
-below the free entry count.
+since the ranking, is below the free entry count. A request withdrawn by a
+HELLO in phase 62 or 63 is left out of that count. One withdrawn by a HELLO in
+the phase-0 cycle itself still counts, so a younger request can then wait a
+round although an entry was free.
 
 Commit and feed-forward
 -----------------------
@@ -329,6 +335,19 @@ records the target patch's transform in that cycle.
 
 A correction record accepted at edge 0 is matched and, if its entry is
 complete, committed at edge 1. ``commit_bus`` is valid in the following cycle.
+
+The scheduler retires a cross-instance operation that was cancelled before
+it ran through ``alloc.retire_*``. A retire is taken in a cycle in which
+``retire_valid`` and ``retire_ready`` are both high, and it is committed at
+that edge like a regular commit: outcome 0, unreliable set, the current round
+number as the round tag, through the outcome table and ``commit_bus``, so that
+the outcome log takes it too. A retire makes no frame update. If
+``retire_entry_valid`` is set, the commit entry ``retire_entry`` is freed at
+the same edge without waiting for its records, and a later record for that ID
+is dropped with the decoder error. ``retire_ready`` is low in reset, in the
+first cycle after it, and in every cycle in which a regular commit takes the
+broadcast, so a retire never collides with one. The scheduler must hold
+``retire_valid`` and the retire fields until the retire is taken.
 The feed-forward unit decides and selects in that cycle and registers the issue
 beat at edge 2. The frame applies the commit's update at edge 2.
 
@@ -345,13 +364,22 @@ taken is dropped in the same cycle, so its patch is released in the next. A
 decided, taken conditional is selected from the armed register in the next
 cycle, so its issue beat is valid from phase 2 when it arms in phase 0.
 
+Each patch queue keeps the instruction behind its head in a look-ahead
+register, so that it heads the queue in the cycle after the head leaves. The
+queue refills these registers from the payload array, one read per cycle for
+all patches in turn, and a read that lands on an empty queue is shown as its
+head in the cycle in which it arrives.
+
 Push
 ----
 
 A push reaches the scheduler in the APB access cycle of the ``INSTR_HI``
 write. The scheduler, the outcome table lookup and the feed-forward unit answer
 in the same cycle, and ``push_ok`` gives ``pslverr``. ``cond.push_accept`` and
-``otab.set_valid`` pulse in that cycle for an accepted push.
+``otab.set_valid`` pulse in that cycle for an accepted push. The outcome table
+takes a commit at the commit edge, a cycle ahead of ``commit_bus``, so a
+conditional pushed while ``commit_bus`` carries one of its IDs finds that
+outcome in the table.
 
 Round timing budget
 ===================

@@ -24,7 +24,18 @@ module lsc_commit_checker
     input logic                decoder_error,
     input logic                cor_tvalid,
     input logic                cor_tready,
-    input logic     [    31:0] cor_tdata
+    input logic     [    31:0] cor_tdata,
+    input logic                boundary,
+    input logic                era_valid    [NumCtx],
+    input entry_t              era_entry    [NumCtx],
+    input round_t              round,
+    input logic                retire_valid,
+    input logic                retire_ready,
+    input op_id_t              retire_id,
+    input logic                retire_frees,
+    input entry_t              retire_entry,
+    input logic                regular_valid,
+    input commit_t             commit_data
 );
 
   localparam int unsigned RecordStages = 2;
@@ -44,6 +55,70 @@ module lsc_commit_checker
   logic       rec_final      [ RecordStages];
   logic       rec_bad_session[ RecordStages];
   logic       rec_known      [ RecordStages];
+
+  // Retire handshake
+  localparam int unsigned RetireW = OpIdW + 1 + EntryW;
+
+  logic                 retire_take;
+  logic   [RetireW-1:0] retire_fields;
+  logic   [RetireW-1:0] retire_fields_q;
+  logic                 retire_id_live;
+  logic   [        1:0] up_cycles;
+  logic                 retired_q;
+  op_id_t               retired_id;
+  round_t               retired_round;
+
+  assign retire_take   = retire_valid && retire_ready;
+  assign retire_fields = {retire_id, retire_frees, retire_entry};
+
+  always_comb begin
+    retire_id_live = 1'b0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      retire_id_live |= live[e] && (live_id[e] == retire_id);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_cycles <= '0;
+      retired_q <= 1'b0;
+    end else begin
+      up_cycles <= {up_cycles[0], 1'b1};
+      retired_q <= retire_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retire_fields_q <= retire_fields;
+    retired_id    <= retire_id;
+    retired_round <= round;
+  end
+
+  a_retire_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !retire_ready);
+
+  a_retire_ready_low_after_reset :
+  assert property (@(posedge clk) rst_n && !up_cycles[0] |-> !retire_ready);
+
+  a_retire_ready_when_free :
+  assert property (@(posedge clk) rst_n && up_cycles[1] |-> retire_ready == !regular_valid);
+
+  a_retire_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && !retire_ready |=> retire_valid && (retire_fields == retire_fields_q));
+
+  a_retire_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retired_q |-> commit_valid && (commit_data.op_id == retired_id) && !commit_data.outcome
+      && commit_data.unreliable && (commit_data.round == retired_round));
+
+  a_retire_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_take && retire_frees |-> live[retire_entry] && (live_id[retire_entry] == retire_id));
+
+  a_retire_without_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_take && !retire_frees |-> !retire_id_live);
 
   // Entry of the ID committed in this cycle
   entry_vec_t commit_hit;
@@ -211,11 +286,11 @@ module lsc_commit_checker
 
   // Exactly-once commit
   a_commit_held_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_hit != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && !retired_q |-> commit_hit != '0);
 
   a_commit_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> (commit_hit & ~(got_par & got_end)) == '0
+      commit_valid && !retired_q |-> (commit_hit & ~(got_par & got_end)) == '0
       && (commit_hit & ~(got_final | (rec_final[RecordStages-1] ? take_hit : '0))) == '0);
 
   // Allocation and free list
@@ -262,6 +337,142 @@ module lsc_commit_checker
   a_quiet_after_reset :
   assert property (@(posedge clk) !rst_n |=> !commit_valid && !decoder_error);
 
+  // Twin of the proof property a_commit_prompt. A final record that finds its
+  // parity and end already in commits at the next edge, so its broadcast is
+  // valid two cycles after the record.
+  logic       cor_final_ok;
+  logic       final_pending;
+  entry_vec_t prompt_hit;
+  logic       prompt_now;
+  logic       prompt_q      [RecordStages];
+  op_id_t     prompt_id_q   [RecordStages];
+
+  assign cor_final_ok = cor_tvalid && cor_tready && cor_tdata[RecFinalBit]
+      && cor_tdata[RecSessionLsb+:SessionW] == session;
+
+  always_comb begin
+    final_pending = 1'b0;
+    for (int s = 0; s < RecordStages; s++) begin
+      final_pending |= rec_valid[s] && rec_final[s] && !rec_bad_session[s] && rec_id[s] == cor_id;
+    end
+    for (int e = 0; e < CommitEntries; e++) begin
+      prompt_hit[e] = held[e] && live_id[e] == cor_id && got_par[e] && got_end[e] && !got_final[e];
+    end
+  end
+
+  assign prompt_now = cor_final_ok && !final_pending && prompt_hit != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < RecordStages; s++) begin
+        prompt_q[s] <= 1'b0;
+      end
+    end else begin
+      prompt_q[0] <= prompt_now;
+      for (int s = 1; s < RecordStages; s++) begin
+        prompt_q[s] <= prompt_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prompt_id_q[0] <= cor_id;
+    for (int s = 1; s < RecordStages; s++) begin
+      prompt_id_q[s] <= prompt_id_q[s-1];
+    end
+  end
+
+  a_commit_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prompt_q[RecordStages-1] |-> commit_valid && commit_id == prompt_id_q[RecordStages-1])
+  else
+    $error(
+        "commit: operation %0d not committed at the edge after its final record",
+        prompt_id_q[RecordStages-1]
+    );
+
+  // Cover points of the test plan
+  localparam int unsigned RoundCountW = 3;
+  localparam int unsigned ThirdRoundErasure = 4;
+  localparam int unsigned FiveRoundEnd = 6;
+
+  logic                              reset_q;
+  logic                              cor_stale;
+  logic                              cor_current;
+  entry_vec_t                        stale_final;
+  entry_vec_t                        stale_other;
+  entry_vec_t                        cor_hit;
+  logic       [     RoundCountW-1:0] rounds      [CommitEntries];
+  logic       [(1<<RoundCountW)-1:0] erased_at   [CommitEntries];
+
+  assign cor_stale   = cor_tvalid && cor_tready && cor_tdata[RecSessionLsb+:SessionW] != session;
+  assign cor_current = cor_tvalid && cor_tready && cor_tdata[RecSessionLsb+:SessionW] == session;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      cor_hit[e] = held[e] && live_id[e] == cor_id;
+    end
+  end
+
+  // Note records of an earlier session, and count the boundaries and the
+  // erasures of every entry since its allocation. The erasure of active round
+  // k is reported after boundary k + 1.
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+    if (!rst_n) begin
+      stale_final <= '0;
+      stale_other <= '0;
+    end else begin
+      for (int e = 0; e < CommitEntries; e++) begin
+        if (cor_stale && cor_hit[e]) begin
+          if (cor_tdata[RecFinalBit]) begin
+            stale_final[e] <= 1'b1;
+          end else begin
+            stale_other[e] <= 1'b1;
+          end
+        end
+        if (boundary && rounds[e] != '1) begin
+          rounds[e] <= rounds[e] + 1'b1;
+        end
+        for (int c = 0; c < NumCtx; c++) begin
+          if (era_valid[c] && era_entry[c] == entry_t'(e)) begin
+            erased_at[e][rounds[e]] <= 1'b1;
+          end
+        end
+      end
+      for (int k = 0; k < NumCtx; k++) begin
+        if (alloc_valid[k]) begin
+          stale_final[alloc_entry[k]] <= 1'b0;
+          stale_other[alloc_entry[k]] <= 1'b0;
+          rounds[alloc_entry[k]]      <= '0;
+          erased_at[alloc_entry[k]]   <= '0;
+        end
+      end
+    end
+  end
+
+  c_record_in_reset :
+  cover property (@(posedge clk) !rst_n && cor_tvalid);
+
+  c_record_as_reset_ends :
+  cover property (@(posedge clk) rst_n && reset_q && cor_tvalid);
+
+  c_stale_final_then_current :
+  cover property (@(posedge clk) disable iff (!rst_n) cor_current && (cor_hit & stale_final) != '0);
+
+  c_stale_other_then_current :
+  cover property (@(posedge clk) disable iff (!rst_n) cor_current && (cor_hit & stale_other) != '0);
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_erasure
+    c_erasure_third_of_five :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        end_valid[c] && rounds[end_entry[c]] == RoundCountW'(FiveRoundEnd)
+        && erased_at[end_entry[c]][ThirdRoundErasure]);
+  end
+
+  c_commit_prompt :
+  cover property (@(posedge clk) disable iff (!rst_n) prompt_q[RecordStages-1]);
+
 endmodule
 
 bind lsc_commit lsc_commit_checker u_commit_checker (
@@ -281,10 +492,21 @@ bind lsc_commit lsc_commit_checker u_commit_checker (
     .set_id       (otab_push.set_id),
     .commit_valid (commit_bus.valid),
     .commit_id    (commit_bus.data.op_id),
-    .table_valid  (|commit_vec),
-    .table_id     (commit_next.op_id),
+    .table_valid  (commit_any),
+    .table_id     (commit_data.op_id),
     .decoder_error(events.decoder_error),
     .cor_tvalid   (cor_tvalid),
     .cor_tready   (cor_tready),
-    .cor_tdata    (cor_tdata)
+    .cor_tdata    (cor_tdata),
+    .boundary     (cadence.boundary),
+    .era_valid    (parity_res.era_valid),
+    .era_entry    (parity_res.era_entry),
+    .round        (cadence.round),
+    .retire_valid (alloc.retire_valid),
+    .retire_ready (alloc.retire_ready),
+    .retire_id    (alloc.retire_op_id),
+    .retire_frees (alloc.retire_entry_valid),
+    .retire_entry (alloc.retire_entry),
+    .regular_valid(|commit_vec),
+    .commit_data  (commit_bus.data)
 );
