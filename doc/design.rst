@@ -321,8 +321,12 @@ enables of phase 63.
 A change that comes later takes part in the next boundary. In the final stage
 a request is granted when its context was free at ranking or is free now, and
 its count of older entry takers, plus the older local takers of contexts freed
-since the ranking, is below the free entry count. A request withdrawn by a
-HELLO in phase 62 or 63 is left out of that count. One withdrawn by a HELLO in
+since the ranking, is below the free entry count. A cross-instance request
+that needs an entry (GO, SPLIT-GO or a broken owner's split) counts every
+older local request whose context may still be released as taking an entry, so
+that its control beat does not wait for the late terms on its way to the link
+endpoint. A request withdrawn by a HELLO in phase 62 or 63 is left out of that
+count. One withdrawn by a HELLO in
 the phase-0 cycle itself still counts, so a younger request can then wait a
 round although an entry was free.
 

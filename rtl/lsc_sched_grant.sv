@@ -97,6 +97,7 @@ module lsc_sched_grant
   logic         [NumPatches-1:0] sure;
   logic         [NumPatches-1:0] late;
   logic         [ CountBits-1:0] older_sure    [NumPatches];
+  logic         [ CountBits-1:0] older_all     [NumPatches];
   logic         [NumPatches-1:0] take_sel      [    NumCtx];
   logic         [NumPatches-1:0] split_sel     [    NumCtx];
   dist_t                         length        [NumPatches];
@@ -200,6 +201,7 @@ module lsc_sched_grant
       .hello        (hello),
       .hello_prev   (hello_prev),
       .older_sure   (older_sure),
+      .older_all    (older_all),
       .take_sel     (take_sel),
       .split_sel    (split_sel),
       .older_late   (older_late),
@@ -226,7 +228,12 @@ module lsc_sched_grant
       port[i] = count;
       masked = linked[i] && hello[instr[i].link_west];
       ok = (sure[i] || (late[i] && ctx_free[instr[i].ctx])) && !masked;
-      grant[i] = boundary && ok && (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
+      // A cross-instance request counts every older late candidate as taking
+      // an entry, so that its control beat does not wait for the late terms
+      // on its way to the link endpoint.
+      grant[i] = boundary && ok &&
+          (!needs_entry[i] ||
+           (EntryW + 1)'(linked[i] ? older_all[i] : port[i]) < alloc.free_count);
       grant_local[i] = grant[i] && !linked[i];
     end
   end

@@ -41,6 +41,7 @@ module lsc_sched_request
     output logic     [NumPatches-1:0] sure,
     output logic     [NumPatches-1:0] late,
     output logic     [           3:0] older_sure   [NumPatches],
+    output logic     [           3:0] older_all    [NumPatches],
     output logic     [    NumCtx-1:0] older_late   [NumPatches],
     output logic     [NumPatches-1:0] take_sel     [    NumCtx],
     output logic     [NumPatches-1:0] split_sel    [    NumCtx],
@@ -204,6 +205,7 @@ module lsc_sched_request
       late <= '0;
       for (int i = 0; i < NumPatches; i++) begin
         older_sure[i] <= '0;
+        older_all[i]  <= '0;
         older_late[i] <= '0;
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -215,13 +217,18 @@ module lsc_sched_request
       late <= late_next;
       for (int i = 0; i < NumPatches; i++) begin
         logic [CountBits-1:0] sure_count;
+        logic [CountBits-1:0] all_count;
         logic [NumCtx-1:0] late_ctx;
         sure_count = '0;
+        all_count  = '0;
         late_ctx   = '0;
         for (int j = 0; j < NumPatches; j++) begin
           if (j != i && older[j][i]) begin
             if (cand_sure[j]) begin
               sure_count += 1'b1;
+            end
+            if (cand_sure[j] || cand_late[j]) begin
+              all_count += 1'b1;
             end
             if (cand_late[j]) begin
               late_ctx[instr[j].ctx] = 1'b1;
@@ -229,6 +236,7 @@ module lsc_sched_request
           end
         end
         older_sure[i] <= sure_count;
+        older_all[i]  <= all_count;
         older_late[i] <= late_ctx;
       end
       for (int c = 0; c < NumCtx; c++) begin
