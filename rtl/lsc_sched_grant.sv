@@ -107,6 +107,7 @@ module lsc_sched_grant
   logic         [ CountBits-1:0] port          [NumPatches];
   logic         [NumPatches-1:0] grant;
   logic         [NumPatches-1:0] grant_local;
+  logic         [NumPatches-1:0] grant_link;
   logic         [NumPatches-1:0] start;
   logic         [NumPatches-1:0] xpop;
   logic         [NumPatches-1:0] arm_pop;
@@ -231,9 +232,10 @@ module lsc_sched_grant
       // A cross-instance request counts every older late candidate as taking
       // an entry, so that its control beat does not wait for the late terms
       // on its way to the link endpoint.
-      grant[i] = boundary && ok &&
-          (!needs_entry[i] ||
-           (EntryW + 1)'(linked[i] ? older_all[i] : port[i]) < alloc.free_count);
+      grant_link[i] = boundary && linked[i] && sure[i] && !hello[instr[i].link_west] &&
+          (!needs_entry[i] || (EntryW + 1)'(older_all[i]) < alloc.free_count);
+      grant[i] = linked[i] ? grant_link[i] :
+          boundary && ok && (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
       grant_local[i] = grant[i] && !linked[i];
     end
   end
@@ -251,7 +253,7 @@ module lsc_sched_grant
       grant_id[k] = '0;
       grant_entry[k] = '0;
       for (int i = 0; i < NumPatches; i++) begin
-        if (grant[i] && linked[i] && pair_of(instr[i].link_west, instr[i].tag) == pair_t'(k)) begin
+        if (grant_link[i] && pair_of(instr[i].link_west, instr[i].tag) == pair_t'(k)) begin
           grant_reserve[k] = kind_reserve[i];
           grant_go[k] = kind_go[i];
           grant_split_go[k] = kind_split_go[i];
