@@ -97,6 +97,7 @@ module lsc_sched_grant
   logic         [NumPatches-1:0] sure;
   logic         [NumPatches-1:0] late;
   logic         [ CountBits-1:0] older_sure    [NumPatches];
+  logic         [ CountBits-1:0] older_all     [NumPatches];
   logic         [NumPatches-1:0] take_sel      [    NumCtx];
   logic         [NumPatches-1:0] split_sel     [    NumCtx];
   dist_t                         length        [NumPatches];
@@ -106,6 +107,7 @@ module lsc_sched_grant
   logic         [ CountBits-1:0] port          [NumPatches];
   logic         [NumPatches-1:0] grant;
   logic         [NumPatches-1:0] grant_local;
+  logic         [NumPatches-1:0] grant_link;
   logic         [NumPatches-1:0] start;
   logic         [NumPatches-1:0] xpop;
   logic         [NumPatches-1:0] arm_pop;
@@ -200,6 +202,7 @@ module lsc_sched_grant
       .hello        (hello),
       .hello_prev   (hello_prev),
       .older_sure   (older_sure),
+      .older_all    (older_all),
       .take_sel     (take_sel),
       .split_sel    (split_sel),
       .older_late   (older_late),
@@ -226,7 +229,13 @@ module lsc_sched_grant
       port[i] = count;
       masked = linked[i] && hello[instr[i].link_west];
       ok = (sure[i] || (late[i] && ctx_free[instr[i].ctx])) && !masked;
-      grant[i] = boundary && ok && (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
+      // A cross-instance request counts every older late candidate as taking
+      // an entry, so that its control beat does not wait for the late terms
+      // on its way to the link endpoint.
+      grant_link[i] = boundary && linked[i] && sure[i] && !hello[instr[i].link_west] &&
+          (!needs_entry[i] || (EntryW + 1)'(older_all[i]) < alloc.free_count);
+      grant[i] = linked[i] ? grant_link[i] :
+          boundary && ok && (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
       grant_local[i] = grant[i] && !linked[i];
     end
   end
@@ -244,7 +253,7 @@ module lsc_sched_grant
       grant_id[k] = '0;
       grant_entry[k] = '0;
       for (int i = 0; i < NumPatches; i++) begin
-        if (grant[i] && linked[i] && pair_of(instr[i].link_west, instr[i].tag) == pair_t'(k)) begin
+        if (grant_link[i] && pair_of(instr[i].link_west, instr[i].tag) == pair_t'(k)) begin
           grant_reserve[k] = kind_reserve[i];
           grant_go[k] = kind_go[i];
           grant_split_go[k] = kind_split_go[i];
