@@ -279,9 +279,11 @@ module lsc_commit
   end
 
   // Update entry state
+  entry_vec_t valid_kept;
   entry_vec_t valid_next;
 
-  assign valid_next = alloc_hit | (ent_valid & ~commit_vec & ~retire_vec);
+  assign valid_kept = alloc_hit | (ent_valid & ~commit_vec);
+  assign valid_next = valid_kept & ~retire_vec;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,7 +328,9 @@ module lsc_commit
   logic       [EntryW:0] free_count_next;
   entry_t                free_idx_next   [   AllocPorts];
 
-  assign free_next = ~valid_next;
+  // Count a retired entry free one cycle late, so that the free list does
+  // not wait on the retire handshake, which itself waits on the commit select.
+  assign free_next = ~valid_kept;
 
   // Rank each free entry by the free entries below it, so that the list is
   // a flat select rather than a chain of four priority encoders.

@@ -149,7 +149,8 @@ module lsc_commit_checker
   logic [EntryW:0] free_expected;
   entry_t free_idx_expected[NumCtx];
 
-  assign held = live & ~commit_hit;
+  // A retired entry shows free one cycle after its broadcast
+  assign held = live & ~(retired_q ? '0 : commit_hit);
 
   always_comb begin
     int unsigned found;
