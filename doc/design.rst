@@ -346,7 +346,8 @@ number as the round tag, through the outcome table and ``commit_bus``, so that
 the outcome log takes it too. A retire makes no frame update. If
 ``retire_entry_valid`` is set, the commit entry ``retire_entry`` is freed at
 the same edge without waiting for its records, and a later record for that ID
-is dropped with the decoder error. ``retire_ready`` is low in reset, in the
+is dropped with the decoder error. The entry shows in ``alloc.free_count`` and
+``alloc.free_idx`` one cycle later than an entry freed by a regular commit. ``retire_ready`` is low in reset, in the
 first cycle after it, and in every cycle in which a regular commit takes the
 broadcast, so a retire never collides with one. The scheduler must hold
 ``retire_valid`` and the retire fields until the retire is taken.
