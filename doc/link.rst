@@ -248,7 +248,7 @@ owner settles the rounds of a pairing in order. If ``DEADLINE`` or
 ``LINK_TIMEOUT`` is lowered while rounds wait, a round whose timeout would
 come before that of an older round settles at the older round's timeout. Once
 a HELLO has broken a pairing, the owner settles each round without a report
-as erased as soon as its own half of that round has closed, without waiting
+as erased at phase ``D+3`` of its own read-out of that round, without waiting
 for the timeout.
 
 An erased report, a missing report and a broken pairing each set the
