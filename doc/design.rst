@@ -276,8 +276,8 @@ Every received report is checked before it is used:
 A HELLO clears the last epochs of its link. After a HELLO a started partner
 pairing sends no more reports. A partner waiting to report its split round
 drops that report and pulses ``ctx_done`` in the next cycle. An owner pairing
-is broken and settles every round without a report as erased as soon as its
-own half closes.
+is broken and settles every round without a report as erased at phase ``D+3``
+of its own read-out of that round.
 
 ``parity_link_error`` is one registered pulse for all the errors of a cycle.
 
