@@ -276,8 +276,8 @@ Every received report is checked before it is used:
 A HELLO clears the last epochs of its link. After a HELLO a started partner
 pairing sends no more reports. A partner waiting to report its split round
 drops that report and pulses ``ctx_done`` in the next cycle. An owner pairing
-is broken and settles every round without a report as erased as soon as its
-own half closes.
+is broken and settles every round without a report as erased at phase ``D+3``
+of its own read-out of that round.
 
 ``parity_link_error`` is one registered pulse for all the errors of a cycle.
 
@@ -351,7 +351,8 @@ number as the round tag, through the outcome table and ``commit_bus``, so that
 the outcome log takes it too. A retire makes no frame update. If
 ``retire_entry_valid`` is set, the commit entry ``retire_entry`` is freed at
 the same edge without waiting for its records, and a later record for that ID
-is dropped with the decoder error. ``retire_ready`` is low in reset, in the
+is dropped with the decoder error. The entry shows in ``alloc.free_count`` and
+``alloc.free_idx`` one cycle later than an entry freed by a regular commit. ``retire_ready`` is low in reset, in the
 first cycle after it, and in every cycle in which a regular commit takes the
 broadcast, so a retire never collides with one. The scheduler must hold
 ``retire_valid`` and the retire fields until the retire is taken.
