@@ -333,7 +333,10 @@ The model checks issue timing exactly in every test. A conditional's beat is
 due in the cycle after edge 2, where edge 1 is the commit that decides it or
 the edge that ends its first armed cycle, and it must be valid then or in the
 first later cycle in which the port is free of older beats. An older
-conditional that is due is never passed by a younger one.
+conditional that is due is never passed by a younger one. Conditionals arm one
+per patch and cycle. When another patch has had more than two instructions
+queued in the 16 cycles before, the model allows exactly the 7 cycles of late
+arming that the interface specification permits, and no more.
 
 .. list-table::
    :header-rows: 1
