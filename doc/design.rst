@@ -182,15 +182,15 @@ A context whose plan carries a role in ``plan.xlink`` runs the same pipeline,
 and ``lsc_parity_xlink`` handles its pairing. The pairing (role, link, tag and
 epoch) is taken from the first plan that names it and is kept until the
 context is released, or until a plan names a different pairing for that
-context. The merged rounds between the last merge round and the
-split are neither reported nor settled. The owner tells them by their missing
-commit entry, and the partner by ``last_round``, which the plan sets in the
+context. The merged rounds between the last merge round and the split are
+neither reported nor settled. The owner tells them by their missing commit
+entry, and the partner by ``last_round``, which the plan must set in the
 partner's last merge round as in the owner's.
 
-A partner context sends one report per active round on its link and tag. The
-report is registered at the edge at which the round closes and is valid on
-``link_rep.tx_report`` for one cycle. The link endpoint loads it into its
-transmit register at the next edge. A partner context gives nothing to the
+A partner context sends one report for each merge round and one for its split
+round, on its link and tag. The report is registered at the edge at which the
+round closes and is valid on ``link_rep.tx_report`` for one cycle. The link
+endpoint loads it into its transmit register at the next edge. A partner context gives nothing to the
 commit unit, and its ``ctx_done`` pulses together with its split report.
 
 .. list-table:: Partner report
@@ -214,7 +214,7 @@ commit unit, and its ``ctx_done`` pulses together with its split report.
 An owner context counts its active rounds as their read-out windows open, and
 counts the reports that it accepts. The ``k``-th report belongs to the
 ``k``-th active round. A round is settled by the first of these events, and
-only after its own half has closed:
+never before phase ``D+3`` of its own read-out round, as a local round is:
 
 .. list-table:: Owner settlement
    :header-rows: 1
@@ -237,10 +237,12 @@ The timeout can fall up to four rounds after the read-out round (``T`` up to
 255), so the unit keeps up to eight unsettled rounds per context and one timer
 per read-out round, apart from the read-out window.
 
-At settlement the owner gives the commit unit:
+In a parity round the owner gives the commit unit ``par_*`` as soon as its
+own half has closed and the report is in, which can be ahead of the
+settlement, or else at the settlement. The value is the owner's own raw parity
+XOR the partner's parity, with the erased flag of either half. At settlement
+the owner gives:
 
-* ``par_*`` in a parity round, with the owner's own raw parity XOR the
-  partner's parity and the erased flag of either half,
 * ``era_*`` when either half was erased or the report is missing,
 * ``end_*`` when the operation's last active round is settled,
 * ``ctx_done`` when the split round is settled.
@@ -288,8 +290,8 @@ with its decoded fields, its readiness and its push order relative to the other
 heads. In the next cycle it raises the requests, claims contexts oldest first
 and counts, for each request, the older requests that will take a commit entry,
 and registers the result. The ranking that the phase-0 cycle uses is therefore
-taken from the heads of phase 62 and the held patches, releases and patch table
-of phase 63.
+taken from the heads of phase 62 and the held patches, releases and patch
+enables of phase 63.
 
 .. list-table:: What still counts at a boundary
    :header-rows: 1
@@ -301,7 +303,8 @@ of phase 63.
    * - A patch released by its conditional (``cond.release_patch`` high)
      - by phase 63
    * - A patch table update that takes effect at the boundary
-     - always
+     - always, but while a late mask frame is still open in phase 63 a patch
+       takes part only if both the old and the new table enable it
    * - A context released (``ctx_done``) or a reservation cancelled, for a
        local merge or measure
      - by phase 0
@@ -364,11 +367,13 @@ taken is dropped in the same cycle, so its patch is released in the next. A
 decided, taken conditional is selected from the armed register in the next
 cycle, so its issue beat is valid from phase 2 when it arms in phase 0.
 
-Each patch queue keeps the instruction behind its head in a look-ahead
-register, so that it heads the queue in the cycle after the head leaves. The
-queue refills these registers from the payload array, one read per cycle for
-all patches in turn, and a read that lands on an empty queue is shown as its
-head in the cycle in which it arrives.
+Each patch queue keeps the two instructions behind its head in look-ahead
+registers, so that the next one heads the queue in the cycle after the head
+leaves. The queue refills these registers from the payload array, one read
+per cycle for all patches in turn. Three registers let a run of conditionals
+on one patch arm one per cycle, although a read takes two cycles to reach the
+head. The head is never bypassed from the read data, because the grant path
+from the head registers has no slack to spare.
 
 Push
 ----

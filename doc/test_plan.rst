@@ -101,7 +101,8 @@ link of ``dut_b``). The neighbor model sends any beat in a chosen cycle,
 including malformed ones, decodes and checks every beat that the block sends,
 and can act as the owner or the partner of one tag, so that you can place a
 report or a GO in an exact phase. The protocol monitor
-(``dv/tb/lsc_link_monitor.sv``) checks the link between the blocks: HELLO in
+(``dv/tb/lsc_link_monitor.sv``), once it is instantiated in ``dv/tb/tb.sv``,
+checks the link between the blocks: HELLO in
 the second cycle after a reset and nothing before it, the format of every
 beat, control beats of a phase-0 decision in phases 1 to 8, reports by phase
 ``D+5`` of their sender, and the epochs of READY, GO, SPLIT-GO and reports.
@@ -287,7 +288,7 @@ coverage`` counts them among Verilator's user coverage points. A name with
        ``c_stale_other_then_current``
    * - A seam word missing in the third of five merge rounds
      - ``erasure_late_round``
-     - ``lsc_commit_checker``: ``g_erasure[k].c_erasure_third_of_five``
+     - ``lsc_commit_checker``: ``c_erasure_third_of_five``
 
 The commit checker also covers ``c_commit_prompt``, a final record that
 finds its parity and end already in and commits at the next edge, so that
