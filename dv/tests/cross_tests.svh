@@ -468,6 +468,7 @@ task automatic test_cross_issue_latency();
     push(partner, instr_cross(OpMergeZz, c + 1, c, 210 + c, RolePartner, link_to(partner), c, PauliI
          ));
     intend_cross(owner, 150 + c, 1'(draw(owner, 2)), 1 + draw(owner, 2), 15, partner, c);
+    watch_seam(partner, c, c);
   end
 
   // Local merges on context 0 and the conditionals that wait on them
