@@ -301,39 +301,35 @@ mutants:
 		--timeout $(MUTANT_TIMEOUT) \
 		$(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
-# Line and branch coverage
+# Line, branch and cover point coverage
 
-COVERAGE_BUILD := $(BUILD)/cov
+COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_BUILD)/obj/V$(TB_TOP)
-COVERAGE_EXCLUSIONS := rtl/lint/coverage_exclusions
+COVERAGE_EXCLUSIONS := scripts/coverage/exclusions.vlt
 COVERAGE_TARGET := 90
 COVERAGE_RESULTS := $(patsubst %,$(COVERAGE_BUILD)/runs/%.result,$(TEST_RUNS))
 coverage_command = $(subst $(VERILATOR_BIN),$(COVERAGE_BIN),$(verilator_command)) \
 	+verilator+coverage+file+$(@:.result=.dat)
 
-.PHONY: coverage coverage-runs
+.PHONY: coverage coverage-runs coverage-summary
 
-# Run every test in a Verilator build that counts lines and branches, merge
-# the runs that passed and report each design file. A failed run that is not
-# a known issue fails the target, as does a total under the target.
+# Run every test with coverage counters, then judge the runs as make test
+# does and the merged totals against the target.
 coverage: test-inputs
-	@$(call need,verilator_coverage python3)
+	@$(call need,verilator_coverage)
 	@rm -rf $(COVERAGE_BUILD)/runs
-	@echo "coverage: $(words $(TEST_RUNS)) tests in Verilator with line and branch counters"
+	@echo "coverage: $(words $(TEST_RUNS)) tests in Verilator with coverage counters"
 	@status=0; \
 	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) coverage-runs || status=$$?; \
-	scripts/coverage/report \
-		--results $(COVERAGE_BUILD)/runs \
-		--runs '$(TEST_RUNS)' \
-		--known-issues $(KNOWN_ISSUES) \
-		--rtl-list $(RTL_LIST) \
-		--exclusions $(COVERAGE_EXCLUSIONS) \
-		--merged $(COVERAGE_BUILD)/merged.dat \
-		--uncovered $(COVERAGE_BUILD)/uncovered.txt \
-		--target $(COVERAGE_TARGET) || status=1; \
+	$(MAKE) SIMULATORS=coverage coverage-summary || status=1; \
+	scripts/coverage/report $(COVERAGE_BUILD)/runs $(COVERAGE_BUILD)/merged.dat \
+		$(COVERAGE_TARGET) || status=1; \
 	exit $$status
 
 coverage-runs: $(COVERAGE_RESULTS)
+
+coverage-summary:
+	@bash -c "$$TEST_SUMMARY"
 
 $(COVERAGE_BUILD)/runs/%.result: $(COVERAGE_BIN)
 	$(call run_test,coverage,$(coverage_command),$(VERILATOR_ERROR_PATTERN))
@@ -341,9 +337,9 @@ $(COVERAGE_BUILD)/runs/%.result: $(COVERAGE_BIN)
 $(COVERAGE_BIN): FORCE
 	@mkdir -p $(@D)
 	@echo "coverage: building the testbench in Verilator with coverage counters"
-	@verilator $(VERILATOR_FLAGS) --coverage-line --coverage-user --top-module $(TB_TOP) \
-		$(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) $(abspath $(TB_C_SOURCES)) \
-		-Mdir $(@D) -o $(@F) > $(COVERAGE_BUILD)/build.log 2>&1 \
+	@verilator $(VERILATOR_FLAGS) --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS) \
+		--top-module $(TB_TOP) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) \
+		$(abspath $(TB_C_SOURCES)) -Mdir $(@D) -o $(@F) > $(COVERAGE_BUILD)/build.log 2>&1 \
 		|| { tail -n 20 $(COVERAGE_BUILD)/build.log; \
 			echo "coverage: the Verilator build failed, see $(COVERAGE_BUILD)/build.log"; exit 1; }
 
