@@ -273,32 +273,24 @@ clean:
 # Mutation runs
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_ENABLED := dv/mutants/enabled_units
-MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 900
+MUTANT_BUILD_TIMEOUT ?= 3600
 MUTANT_IDS ?=
+# Verilate only, because the run script compiles each copy itself
+MUTANT_VERILATOR = verilator \
+	$(subst --binary,--cc --main --exe --timing,$(subst -j $(JOBS),,$(VERILATOR_FLAGS))) \
+	--top-module $(TB_TOP) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) $(abspath $(TB_C_SOURCES))
 MUTANT_RUN_ARGS := +test={test} +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
 
 .PHONY: mutants
 
-# Apply each row of the table to its own copy of the RTL and run its test in
-# Verilator. Only units named in MUTANT_ENABLED can fail the target. Set
-# MUTANT_IDS to a comma-separated list of ids to run only those rows.
+# Set MUTANT_IDS to a comma-separated list of ids to run only those rows.
 mutants:
-	@scripts/mutants/run \
-		--table $(MUTANT_TABLE) \
-		--enabled $(MUTANT_ENABLED) \
-		--tests $(TEST_LIST) \
-		--lists '$(SIM_LISTS)' \
-		--top $(TB_TOP) \
-		--defines '$(TB_DEFINES)' \
-		--c-sources '$(TB_C_SOURCES)' \
-		--flags '$(VERILATOR_FLAGS)' \
-		--run-args '$(MUTANT_RUN_ARGS)' \
-		--error-pattern '$(VERILATOR_ERROR_PATTERN)' \
-		--build $(MUTANT_BUILD) \
-		--jobs $(JOBS) \
-		--timeout $(MUTANT_TIMEOUT) \
+	@$(call need,verilator make)
+	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled dv/mutants/enabled_units \
+		--tests $(TEST_LIST) --build $(BUILD)/mutants --jobs $(JOBS) \
+		--timeout $(MUTANT_TIMEOUT) --build-timeout $(MUTANT_BUILD_TIMEOUT) \
+		--verilator '$(MUTANT_VERILATOR)' --run-args '$(MUTANT_RUN_ARGS)' \
 		$(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Line, branch and cover point coverage
