@@ -282,7 +282,7 @@ MUTANT_VERILATOR = verilator \
 	--top-module $(TB_TOP) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) $(abspath $(TB_C_SOURCES))
 MUTANT_RUN_ARGS := +test={test} +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
 
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 
 # Set MUTANT_IDS to a comma-separated list of ids to run only those rows.
 mutants:
@@ -292,6 +292,12 @@ mutants:
 		--timeout $(MUTANT_TIMEOUT) --build-timeout $(MUTANT_BUILD_TIMEOUT) \
 		--verilator '$(MUTANT_VERILATOR)' --run-args '$(MUTANT_RUN_ARGS)' \
 		$(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# Prove the rows that the table records as equivalent. It runs outside the
+# per-change checks, because each proof takes many minutes.
+mutant-proofs:
+	@$(call need,eqy yosys sby python3)
+	@EQY_BUILD=$(BUILD)/eqy EQY_JOBS=$(JOBS) formal/eqy/prove
 
 # Line, branch and cover point coverage
 
