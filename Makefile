@@ -332,10 +332,13 @@ coverage-summary:
 $(COVERAGE_BUILD)/runs/%.result: $(COVERAGE_BIN)
 	$(call run_test,coverage,$(coverage_command),$(VERILATOR_ERROR_PATTERN))
 
+# Compile one file per module without optimization, because the grouped
+# files of the counting build take far longer to compile than the tests run.
 $(COVERAGE_BIN): FORCE
 	@mkdir -p $(@D)
 	@echo "coverage: building the testbench in Verilator with coverage counters"
 	@verilator $(VERILATOR_FLAGS) --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS) \
+		--output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
 		--top-module $(TB_TOP) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) \
 		$(abspath $(TB_C_SOURCES)) -Mdir $(@D) -o $(@F) > $(COVERAGE_BUILD)/build.log 2>&1 \
 		|| { tail -n 20 $(COVERAGE_BUILD)/build.log; \
