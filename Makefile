@@ -273,77 +273,74 @@ clean:
 # Mutation runs
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_ENABLED := dv/mutants/enabled_units
-MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 900
+MUTANT_BUILD_TIMEOUT ?= 3600
 MUTANT_IDS ?=
+# Verilate only, because the run script compiles each copy itself
+MUTANT_VERILATOR = verilator \
+	$(subst --binary,--cc --main --exe --timing,$(subst -j $(JOBS),,$(VERILATOR_FLAGS))) \
+	--top-module $(TB_TOP) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) $(abspath $(TB_C_SOURCES))
 MUTANT_RUN_ARGS := +test={test} +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
 
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 
-# Apply each row of the table to its own copy of the RTL and run its test in
-# Verilator. Only units named in MUTANT_ENABLED can fail the target. Set
-# MUTANT_IDS to a comma-separated list of ids to run only those rows.
+# Set MUTANT_IDS to a comma-separated list of ids to run only those rows.
 mutants:
-	@scripts/mutants/run \
-		--table $(MUTANT_TABLE) \
-		--enabled $(MUTANT_ENABLED) \
-		--tests $(TEST_LIST) \
-		--lists '$(SIM_LISTS)' \
-		--top $(TB_TOP) \
-		--defines '$(TB_DEFINES)' \
-		--c-sources '$(TB_C_SOURCES)' \
-		--flags '$(VERILATOR_FLAGS)' \
-		--run-args '$(MUTANT_RUN_ARGS)' \
-		--error-pattern '$(VERILATOR_ERROR_PATTERN)' \
-		--build $(MUTANT_BUILD) \
-		--jobs $(JOBS) \
-		--timeout $(MUTANT_TIMEOUT) \
+	@$(call need,verilator make)
+	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled dv/mutants/enabled_units \
+		--tests $(TEST_LIST) --build $(BUILD)/mutants --jobs $(JOBS) \
+		--timeout $(MUTANT_TIMEOUT) --build-timeout $(MUTANT_BUILD_TIMEOUT) \
+		--verilator '$(MUTANT_VERILATOR)' --run-args '$(MUTANT_RUN_ARGS)' \
 		$(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
-# Line and branch coverage
+# Prove the rows that the table records as equivalent. It runs outside the
+# per-change checks, because each proof takes many minutes.
+mutant-proofs:
+	@$(call need,eqy yosys sby python3)
+	@EQY_BUILD=$(BUILD)/eqy EQY_JOBS=$(JOBS) formal/eqy/prove
 
-COVERAGE_BUILD := $(BUILD)/cov
+# Line, branch and cover point coverage
+
+COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_BUILD)/obj/V$(TB_TOP)
-COVERAGE_EXCLUSIONS := rtl/lint/coverage_exclusions
+COVERAGE_EXCLUSIONS := scripts/coverage/exclusions.vlt
 COVERAGE_TARGET := 90
 COVERAGE_RESULTS := $(patsubst %,$(COVERAGE_BUILD)/runs/%.result,$(TEST_RUNS))
 coverage_command = $(subst $(VERILATOR_BIN),$(COVERAGE_BIN),$(verilator_command)) \
 	+verilator+coverage+file+$(@:.result=.dat)
 
-.PHONY: coverage coverage-runs
+.PHONY: coverage coverage-runs coverage-summary
 
-# Run every test in a Verilator build that counts lines and branches, merge
-# the runs that passed and report each design file. A failed run that is not
-# a known issue fails the target, as does a total under the target.
+# Run every test with coverage counters, then judge the runs as make test
+# does and the merged totals against the target.
 coverage: test-inputs
-	@$(call need,verilator_coverage python3)
+	@$(call need,verilator_coverage)
 	@rm -rf $(COVERAGE_BUILD)/runs
-	@echo "coverage: $(words $(TEST_RUNS)) tests in Verilator with line and branch counters"
+	@echo "coverage: $(words $(TEST_RUNS)) tests in Verilator with coverage counters"
 	@status=0; \
 	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) coverage-runs || status=$$?; \
-	scripts/coverage/report \
-		--results $(COVERAGE_BUILD)/runs \
-		--runs '$(TEST_RUNS)' \
-		--known-issues $(KNOWN_ISSUES) \
-		--rtl-list $(RTL_LIST) \
-		--exclusions $(COVERAGE_EXCLUSIONS) \
-		--merged $(COVERAGE_BUILD)/merged.dat \
-		--uncovered $(COVERAGE_BUILD)/uncovered.txt \
-		--target $(COVERAGE_TARGET) || status=1; \
+	$(MAKE) SIMULATORS=coverage coverage-summary || status=1; \
+	scripts/coverage/report $(COVERAGE_BUILD)/runs $(COVERAGE_BUILD)/merged.dat \
+		$(COVERAGE_TARGET) || status=1; \
 	exit $$status
 
 coverage-runs: $(COVERAGE_RESULTS)
 
+coverage-summary:
+	@bash -c "$$TEST_SUMMARY"
+
 $(COVERAGE_BUILD)/runs/%.result: $(COVERAGE_BIN)
 	$(call run_test,coverage,$(coverage_command),$(VERILATOR_ERROR_PATTERN))
 
+# Compile one file per module without optimization, because the grouped
+# files of the counting build take far longer to compile than the tests run.
 $(COVERAGE_BIN): FORCE
 	@mkdir -p $(@D)
 	@echo "coverage: building the testbench in Verilator with coverage counters"
-	@verilator $(VERILATOR_FLAGS) --coverage-line --coverage-user --top-module $(TB_TOP) \
-		$(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) $(abspath $(TB_C_SOURCES)) \
-		-Mdir $(@D) -o $(@F) > $(COVERAGE_BUILD)/build.log 2>&1 \
+	@verilator $(VERILATOR_FLAGS) --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS) \
+		--output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+		--top-module $(TB_TOP) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) \
+		$(abspath $(TB_C_SOURCES)) -Mdir $(@D) -o $(@F) > $(COVERAGE_BUILD)/build.log 2>&1 \
 		|| { tail -n 20 $(COVERAGE_BUILD)/build.log; \
 			echo "coverage: the Verilator build failed, see $(COVERAGE_BUILD)/build.log"; exit 1; }
 
