@@ -48,8 +48,13 @@ set_design_rules -same_polarity
 read_rtl -top $arg(top) {*}$includes {*}$sources
 read_sdc $arg(sdc)
 
-# Build and write the netlist
-synthesize
+# Build and write the netlist, keeping the stages for the equivalence check
+if {[info exists arg(stages)]} {
+    file delete -force $arg(stages)
+    synthesize -stages $arg(stages)
+} else {
+    synthesize
+}
 write_verilog $arg(netlist)
 
 # Report

@@ -16,6 +16,7 @@ ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(RTL_LIST)
 # Synthesis
 SYNTH_TOOL := gatesyn
 SYNTH_LOG = $(BUILD)/synth/synth.log
+SYNTH_STAGES = $(BUILD)/synth/stages
 SYNTH = gatesyn --no-guess tools/synth.tcl \
 	top $(TOP) \
 	files $(RTL_LIST) \
@@ -25,5 +26,8 @@ SYNTH = gatesyn --no-guess tools/synth.tcl \
 	dont_use '$(DONT_USE_CELLS)' \
 	reset $(RESET_PORT) \
 	netlist $(BUILD)/synth/$(TOP).v \
+	stages $(SYNTH_STAGES) \
 	threads $(JOBS)
 SYNTH_SUMMARY = tools/synth_summary.sh $(SYNTH_LOG)
+
+include tools/pnr.mk
