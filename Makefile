@@ -363,3 +363,98 @@ model:
 formal:
 	@$(call need,sby yosys bitwuzla)
 	@FORMAL_BUILD=$(BUILD)/formal formal/sby/run.sh
+
+# Layout and netlist checks, run outside the per-change checks
+
+PNR_CONFIG := syn/pnr/config.mk
+PNR_BUILD := $(BUILD)/pnr
+PNR_CHECK := syn/pnr/check_layout
+SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
+PNR_RUN = ihp-sg13g2/$(TOP)/base
+PNR_RESULTS = $(PNR_BUILD)/results/$(PNR_RUN)
+PNR_REPORTS = $(PNR_BUILD)/reports/$(PNR_RUN)
+PNR_LOGS = $(PNR_BUILD)/logs/$(PNR_RUN)
+ROUTED_NETLIST = $(PNR_RESULTS)/6_final.v
+EQUIV_BUILD := $(BUILD)/equiv
+GATE_BUILD := $(BUILD)/gate
+GATE_NETLIST ?= $(ROUTED_NETLIST)
+GATE_TEST ?= merge_zz
+GATE_SEED ?= 1
+# The testbench prints what the parity checker measured. The checkers are not
+# bound to a netlist, so a stub takes their place in netlist runs.
+GATE_TB_FILES = $(addprefix -f ,$(TB_LIST)) syn/gate/lsc_gate_checker_stub.sv
+GATE_RESET_TB := syn/gate/lsc_gate_reset_tb.sv
+
+.PHONY: pnr pnr-layout pnr-check equiv gate-test gate-reset
+
+# Synthesize, lay out and check the layout, then prove and simulate the routed
+# netlist. Every check runs even after another one fails.
+pnr:
+	@$(MAKE) synth
+	@$(MAKE) pnr-layout
+	@status=0; \
+	for check in pnr-check equiv gate-test gate-reset; do \
+		$(MAKE) $$check || { status=1; failed="$${failed:-} $$check"; }; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: layout, equivalence and netlist runs passed"
+
+pnr-layout:
+	@$(call need,$(PNR_TOOL) klayout)
+	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME:-}/Makefile" ]; then \
+		echo "pnr: FLOW_HOME must name the OpenROAD-flow-scripts flow folder"; exit 1; fi
+	@if [ ! -s $(SYNTH_NETLIST) ]; then echo "pnr: $(SYNTH_NETLIST) is missing, run make synth"; exit 1; fi
+	@rm -rf $(PNR_BUILD)
+	@mkdir -p $(PNR_BUILD)
+	@echo "pnr: laying out $(SYNTH_NETLIST) with $(PNR_CONFIG) on $(JOBS) threads, log in $(PNR_BUILD)/flow.log"
+	@start=$$(date +%s); \
+	MAKEFLAGS= MAKEOVERRIDES= $(MAKE) -f $$FLOW_HOME/Makefile \
+		DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+		WORK_HOME=$(abspath $(PNR_BUILD)) \
+		SYNTH_NETLIST_FILES=$(abspath $(SYNTH_NETLIST)) \
+		NUM_CORES=$(JOBS) \
+		$(PNR_FLOW_ARGS) > $(PNR_BUILD)/flow.log 2>&1 \
+		|| { tail -n 30 $(PNR_BUILD)/flow.log; \
+			echo "pnr: the layout flow failed after $$(( $$(date +%s) - start )) s, see $(PNR_BUILD)/flow.log"; \
+			exit 1; }; \
+	echo "pnr: layout finished in $$(( $$(date +%s) - start )) s"
+
+pnr-check:
+	@$(PNR_CHECK) $(PNR_REPORTS)
+
+equiv:
+	@$(call need,$(EQUIV_TOOLS))
+	@$(EQUIV)
+
+# Run one top-level test on the netlist, from unknown register values
+gate-test:
+	@$(call need,$(GATE_SIM_TOOL))
+	@mkdir -p $(GATE_BUILD)
+	@if [ ! -s $(GATE_NETLIST) ]; then echo "gate-test: $(GATE_NETLIST) is missing"; exit 1; fi
+	@echo "gate-test: $(GATE_TEST) seed $(GATE_SEED) on $(GATE_NETLIST)"
+	@log=$(GATE_BUILD)/$(GATE_TEST).$(GATE_SEED).log; start=$$(date +%s); status=0; \
+	$(call gate_sim_run,$(TB_TOP),$(GATE_SEED),$(TB_DEFINES) $(GATE_TB_FILES) \
+		$(GATE_NETLIST) $(TB_C_SOURCES)) +test=$(GATE_TEST) +seed=$(GATE_SEED) \
+		> $$log 2>&1 < /dev/null || status=$$?; \
+	error=$$(grep -Em 1 '$(GATE_SIM_ERROR_PATTERN)' $$log || true); \
+	grep -E '^(PASS|FAIL)|cycles,' $$log || true; \
+	if [ $$status -ne 0 ] || [ -n "$$error" ] || ! grep -q '^PASS' $$log || grep -q '^FAIL' $$log; then \
+		echo "gate-test: FAIL after $$(( $$(date +%s) - start )) s, status $$status$${error:+, $$error}, see $$log"; \
+		exit 1; fi; \
+	echo "gate-test: PASS in $$(( $$(date +%s) - start )) s"
+
+# Hold the netlist in reset from unknown register values and check that every
+# valid, ready and interrupt output is known when it leaves reset
+gate-reset:
+	@$(call need,$(GATE_SIM_TOOL))
+	@mkdir -p $(GATE_BUILD)
+	@if [ ! -s $(GATE_NETLIST) ]; then echo "gate-reset: $(GATE_NETLIST) is missing"; exit 1; fi
+	@echo "gate-reset: reset from unknown register values on $(GATE_NETLIST)"
+	@log=$(GATE_BUILD)/reset_known.log; status=0; \
+	$(call gate_sim_run,lsc_gate_reset_tb,1,$(GATE_RESET_TB) $(GATE_NETLIST)) \
+		> $$log 2>&1 < /dev/null || status=$$?; \
+	error=$$(grep -Em 1 '$(GATE_SIM_ERROR_PATTERN)' $$log || true); \
+	grep -E '^(PASS|FAIL|ERROR|reset check)' $$log || true; \
+	if [ $$status -ne 0 ] || [ -n "$$error" ] || ! grep -q '^PASS' $$log || grep -q '^FAIL' $$log; then \
+		echo "gate-reset: FAIL, status $$status$${error:+, $$error}, see $$log"; exit 1; fi; \
+	echo "gate-reset: PASS"
