@@ -399,6 +399,9 @@ pnr:
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
 	echo "pnr: layout, equivalence and netlist runs passed"
 
+# Start the flow as a make of its own, without this make's options. It is
+# called by name rather than through MAKE, because a dry run (-n) would
+# otherwise start the whole flow.
 pnr-layout:
 	@$(call need,$(PNR_TOOL) klayout)
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME:-}/Makefile" ]; then \
@@ -408,7 +411,7 @@ pnr-layout:
 	@mkdir -p $(PNR_BUILD)
 	@echo "pnr: laying out $(SYNTH_NETLIST) with $(PNR_CONFIG) on $(JOBS) threads, log in $(PNR_BUILD)/flow.log"
 	@start=$$(date +%s); \
-	MAKEFLAGS= MAKEOVERRIDES= $(MAKE) -f $$FLOW_HOME/Makefile \
+	env -u MAKEFLAGS -u MAKEOVERRIDES -u MAKELEVEL make -f $$FLOW_HOME/Makefile \
 		DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 		WORK_HOME=$(abspath $(PNR_BUILD)) \
 		SYNTH_NETLIST_FILES=$(abspath $(SYNTH_NETLIST)) \
