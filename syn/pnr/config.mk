@@ -26,7 +26,8 @@ export CORE_MARGIN = 20
 # Placement
 export PLACE_DENSITY ?= 0.65
 
-# Timing repair
+# Repair with slack in hand, so that the extracted layout still meets setup
+# and hold at both corners after routing has moved the estimates
 export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.1
 
