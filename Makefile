@@ -387,14 +387,19 @@ GATE_RESET_TB := syn/gate/lsc_gate_reset_tb.sv
 
 .PHONY: pnr pnr-layout pnr-check equiv gate-test gate-reset
 
-# Synthesize, lay out and check the layout, then prove and simulate the routed
-# netlist. Every check runs even after another one fails.
+# Synthesize, lay out and check the layout, prove the routed netlist, and
+# simulate the routed and the synthesized netlist. Every check runs even after
+# another one fails.
 pnr:
 	@$(MAKE) synth
 	@$(MAKE) pnr-layout
 	@status=0; \
 	for check in pnr-check equiv gate-test gate-reset; do \
 		$(MAKE) $$check || { status=1; failed="$${failed:-} $$check"; }; \
+	done; \
+	for check in gate-test gate-reset; do \
+		$(MAKE) $$check GATE_NETLIST=$(SYNTH_NETLIST) GATE_BUILD=$(GATE_BUILD)/synth \
+			|| { status=1; failed="$${failed:-} $$check-synthesized"; }; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
 	echo "pnr: layout, equivalence and netlist runs passed"
