@@ -373,7 +373,6 @@ SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
 PNR_RUN = ihp-sg13g2/$(TOP)/base
 PNR_RESULTS = $(PNR_BUILD)/results/$(PNR_RUN)
 PNR_REPORTS = $(PNR_BUILD)/reports/$(PNR_RUN)
-PNR_LOGS = $(PNR_BUILD)/logs/$(PNR_RUN)
 ROUTED_NETLIST = $(PNR_RESULTS)/6_final.v
 EQUIV_BUILD := $(BUILD)/equiv
 GATE_BUILD := $(BUILD)/gate
