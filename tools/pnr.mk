@@ -4,12 +4,13 @@
 PNR_TOOL := laypnr
 PNR_FLOW_ARGS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
 
-# Equivalence of the routed netlist and the RTL
+# Equivalence of the routed netlist, the synthesized netlist and the RTL
 EQUIV_TOOLS := gatesyn eqcheck
 EQUIV = tools/equiv.sh \
 	--top $(TOP) \
 	--files $(RTL_LIST) \
 	--liberty $(SLOW_LIB) \
+	--synthesized $(SYNTH_NETLIST) \
 	--netlist $(ROUTED_NETLIST) \
 	--stages $(SYNTH_STAGES) \
 	--clock clk \
