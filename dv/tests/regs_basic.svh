@@ -292,23 +292,21 @@ task automatic regs_push_refusal_test();
   push_step(instr_idle(0, 0), RefuseBadField, "idle with count 0");
   push_step(instr_cond_gate(0, 0, 0, CondAlways, 0, 1), RefuseBadField,
             "non-Pauli conditional with gate code 0");
-  push_step(regs_with_role(instr_merge(OpMergeZz, 5, 5, 0, 1, 5, PauliX), 1), RefuseBadField,
-            "owner merge naming one patch twice");
+  push_step(regs_with_role(instr_merge(OpMergeZz, 5, 6, 0, 1, 5, PauliX), 3), RefuseBadField,
+            "merge with role 3");
   push_step(instr_cond_gate(5, 0, 0, 7, 3, 1), RefuseBadField, "conditional with condition 7");
   push_step(instr_cond_pauli(5, 0, 0, 7, PauliX, 1), RefuseBadField,
             "Pauli conditional with condition 7");
   push_run_plan(inst);
 
-  // Refuse cross-instance roles
-  regs_note("not built");
-  for (int role = 1; role < 4; role++) begin
-    push_step(regs_with_role(instr_merge(OpMergeZz, 0, 1, 0, 1, 0, PauliX), role), RefuseNotBuilt,
-              $sformatf("merge ZZ with role %0d", role));
-    push_step(regs_with_role(instr_merge(OpMergeXx, 0, 1, 0, 1, 1, PauliZ), role), RefuseNotBuilt,
-              $sformatf("merge XX with role %0d", role));
-    push_step(regs_with_role(instr_split(0, 1, 0, 1, 0, PauliI), role), RefuseNotBuilt, $sformatf(
-              "split with role %0d", role));
-  end
+  // Refuse the unused role
+  regs_note("role 3");
+  push_step(regs_with_role(instr_merge(OpMergeZz, 0, 1, 0, 1, 0, PauliX), 3), RefuseBadField,
+            "merge ZZ with role 3");
+  push_step(regs_with_role(instr_merge(OpMergeXx, 0, 1, 0, 1, 0, PauliZ), 3), RefuseBadField,
+            "merge XX with role 3");
+  push_step(regs_with_role(instr_split(0, 1, 0, 1, 0, PauliI), 3), RefuseBadField,
+            "split with role 3");
   push_run_plan(inst);
 
   // Refuse pushes out of sequence
@@ -321,7 +319,7 @@ task automatic regs_push_refusal_test();
             "merge on patch 1 while merged");
   push_step(instr_merge(OpMergeZz, 2, 0, 1, 12, 2, PauliX), RefuseSequence,
             "merge on patch 0 while merged");
-  push_step(regs_with_role(instr_merge(OpMergeZz, 2, 0, 1, 12, 2, PauliX), 1), RefuseNotBuilt,
+  push_step(regs_with_role(instr_merge(OpMergeZz, 0, 2, 1, 12, 0, PauliX), 1), RefuseSequence,
             "owner merge on patch 0 while merged");
   push_step(instr_measure(0, 0, 2, 12, 0, PauliI), RefuseSequence, "measure on a merged patch");
   push_step(instr_rotate(1), RefuseSequence, "rotate on a merged patch");
@@ -404,7 +402,7 @@ task automatic regs_push_refusal_test();
   push_step(instr_cond_gate(5, 210, 211, CondXor1, 3, 99), RefuseQueueFull,
             "conditional into a full queue");
   push_step(instr_idle(0, 0), RefuseBadField, "bad idle into a full queue");
-  push_step(regs_with_role(instr_merge(OpMergeZz, 0, 1, 0, 251, 0, PauliX), 2), RefuseNotBuilt,
+  push_step(regs_with_role(instr_merge(OpMergeZz, 0, 1, 0, 251, 0, PauliX), 2), RefuseQueueFull,
             "partner merge into a full queue");
   push_step(instr_merge(OpMergeZz, 0, 1, 0, 251, 0, PauliX), RefuseQueueFull,
             "merge into a full queue");

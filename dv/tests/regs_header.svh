@@ -636,9 +636,9 @@ task automatic header_behaviour(int inst);
 
   hdr_push(inst, regs_header_instr_idle(2, 0), err);
   hdr_expect(inst, "QUEUE", "REFUSE", hdr_const("REFUSE_BAD_FIELD"), "idle with count 0");
-  hdr_push(inst, regs_header_instr_merge(hdr_const("OP_MERGE_ZZ"), 2, 3, 0, 1, 2, 0
+  hdr_push(inst, regs_header_instr_merge(hdr_const("OP_MERGE_ZZ"), 2, 3, 0, 8'h21, 2, 0
            ) | (64'(hdr_const("ROLE_OWNER")) << 37), err);
-  hdr_expect(inst, "QUEUE", "REFUSE", hdr_const("REFUSE_NOT_BUILT"), "owner merge");
+  hdr_expect(inst, "QUEUE", "REFUSE", hdr_const("REFUSE_ID_BUSY"), "owner merge with a busy ID");
   hdr_push(inst, regs_header_instr_merge(hdr_const("OP_SPLIT"), 2, 3, 0, 1, 2, 0), err);
   hdr_expect(inst, "QUEUE", "REFUSE", hdr_const("REFUSE_SEQUENCE"), "split with no merge");
   hdr_push(inst, regs_header_instr_measure(4, 1, 8'h21, 4, 0, 0), err);
