@@ -5,20 +5,20 @@ interface lsc_alloc_if;
 
   localparam int unsigned Ports = NumCtx;
 
-  logic [EntryW:0] free_count;
-  entry_t          free_idx[Ports];
-  logic            valid[Ports];
-  entry_t          entry[Ports];
-  op_id_t          op_id[Ports];
-  patch_t          target[Ports];
-  pauli_t          pauli[Ports];
+  logic   [EntryW:0] free_count;
+  entry_t            free_idx           [Ports];
+  logic              valid              [Ports];
+  entry_t            entry              [Ports];
+  op_id_t            op_id              [Ports];
+  patch_t            target             [Ports];
+  pauli_t            pauli              [Ports];
 
   // Operations retired without running, committed unreliable with outcome 0
-  logic            retire_valid;
-  op_id_t          retire_op_id;
-  logic            retire_entry_valid;
-  entry_t          retire_entry;
-  logic            retire_ready;
+  logic              retire_valid;
+  op_id_t            retire_op_id;
+  logic              retire_entry_valid;
+  entry_t            retire_entry;
+  logic              retire_ready;
 
   modport sched(
       input free_count,

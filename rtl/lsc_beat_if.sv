@@ -3,9 +3,9 @@
 interface lsc_beat_if;
   import lsc_pkg::*;
 
-  logic      valid[NumLanes];
-  word_idx_t word[NumLanes];
-  word_t     bits[NumLanes];
+  logic      valid       [NumLanes];
+  word_idx_t word        [NumLanes];
+  word_t     bits        [NumLanes];
   round_t    round;
   logic      erase_valid;
   round_t    erase_round;

@@ -3,18 +3,18 @@
 interface lsc_cadence_if;
   import lsc_pkg::*;
 
-  logic   running;
+  logic running;
   round_t round;
   phase_t phase;
-  logic   boundary;
-  logic   deadline;
-  logic   drain;
+  logic boundary;
+  logic deadline;
+  logic drain;
   round_t open_round;
-  logic   open_valid;
-  bank_t  open_bank;
-  bank_t  prev_bank;
+  logic open_valid;
+  bank_t open_bank;
+  bank_t prev_bank;
   phase_t deadline_phase;
-  logic   [7:0] link_timeout;
+  logic [7:0] link_timeout;
 
   modport src(
       output running,

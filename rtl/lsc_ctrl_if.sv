@@ -3,23 +3,23 @@
 interface lsc_ctrl_if;
   import lsc_pkg::*;
 
-  logic            run_set;
-  logic            sync_en;
-  session_t        session;
-  round_t          start_round;
-  phase_t          deadline;
-  logic [7:0]      link_timeout;
-  patch_cfg_t      patch[NumPatches];
-  logic            push_valid;
-  instr_t          push_instr;
-  logic            push_ok;
-  refuse_e         push_reason;
-  logic            running;
-  round_t          round;
-  phase_t          phase;
-  logic [QueueW:0] queue_level;
-  logic [CondW:0]  cond_level;
-  session_t        session_active;
+  logic                  run_set;
+  logic                  sync_en;
+  session_t              session;
+  round_t                start_round;
+  phase_t                deadline;
+  logic       [     7:0] link_timeout;
+  patch_cfg_t            patch          [NumPatches];
+  logic                  push_valid;
+  instr_t                push_instr;
+  logic                  push_ok;
+  refuse_e               push_reason;
+  logic                  running;
+  round_t                round;
+  phase_t                phase;
+  logic       [QueueW:0] queue_level;
+  logic       [ CondW:0] cond_level;
+  session_t              session_active;
 
   modport regs(
       output run_set,

@@ -3,14 +3,14 @@
 interface lsc_frame_if;
   import lsc_pkg::*;
 
-  logic [NumPatches-1:0] fx;
-  logic [NumPatches-1:0] fz;
-  xform_t                xform[NumPatches];
-  logic                  cond_valid;
-  frame_upd_t            cond_upd;
-  logic                  s_valid;
-  patch_t                s_patch;
-  logic [NumPatches-1:0] h_start;
+  logic       [NumPatches-1:0] fx;
+  logic       [NumPatches-1:0] fz;
+  xform_t                      xform      [NumPatches];
+  logic                        cond_valid;
+  frame_upd_t                  cond_upd;
+  logic                        s_valid;
+  patch_t                      s_patch;
+  logic       [NumPatches-1:0] h_start;
 
   modport frame(
       output fx,
@@ -23,13 +23,7 @@ interface lsc_frame_if;
       input h_start
   );
 
-  modport ffwd(
-      input xform,
-      output cond_valid,
-      output cond_upd,
-      output s_valid,
-      output s_patch
-  );
+  modport ffwd(input xform, output cond_valid, output cond_upd, output s_valid, output s_patch);
 
   modport sched(output h_start);
 

@@ -4,8 +4,8 @@ interface lsc_link_ctl_if;
   import lsc_pkg::*;
 
   // Beats to send, at most one per link and tag in a cycle
-  logic      tx_valid[NumLinks][NumLinkTags];
-  link_ctl_t tx_beat [NumLinks][NumLinkTags];
+  logic      tx_valid[NumLinks] [NumLinkTags];
+  link_ctl_t tx_beat [NumLinks] [NumLinkTags];
 
   // Beats received, at most one per link in a cycle
   logic      rx_valid[NumLinks];

@@ -4,10 +4,10 @@ interface lsc_link_rep_if;
   import lsc_pkg::*;
 
   // Reports to send, loaded into the next beat of their link
-  link_report_t tx_report[NumLinks][NumLinkTags];
+  link_report_t tx_report[NumLinks] [NumLinkTags];
 
   // Reports received, valid for one cycle
-  link_report_t rx_report[NumLinks][NumLinkTags];
+  link_report_t rx_report[NumLinks] [NumLinkTags];
 
   // HELLO received
   logic         hello    [NumLinks];

@@ -8,10 +8,10 @@ interface lsc_mapwin_if;
 
   logic            wr_valid;
   logic [WinW-1:0] wr_addr;
-  logic [31:0]     wr_data;
-  logic [3:0]      wr_strb;
+  logic [    31:0] wr_data;
+  logic [     3:0] wr_strb;
   logic [WinW-1:0] rd_addr;
-  logic [31:0]     rd_data;
+  logic [    31:0] rd_data;
   logic            swap_req;
   logic            swap_pending;
   logic            conflict;

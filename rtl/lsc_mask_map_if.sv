@@ -3,14 +3,14 @@
 interface lsc_mask_map_if;
   import lsc_pkg::*;
 
-  logic              beat_req;
-  logic [3:0]        beat_idx;
-  logic [NumCtx-1:0] ctx_active;
-  logic [63:0]       beat_bits;
-  logic              frame_busy;
-  logic [NumCtx-1:0] ctx_busy;
-  logic              swapped;
-  word_vec_t         ctx_words[NumCtx];
+  logic                   beat_req;
+  logic      [       3:0] beat_idx;
+  logic      [NumCtx-1:0] ctx_active;
+  logic      [      63:0] beat_bits;
+  logic                   frame_busy;
+  logic      [NumCtx-1:0] ctx_busy;
+  logic                   swapped;
+  word_vec_t              ctx_words  [NumCtx];
 
   modport sched(
       output beat_req,

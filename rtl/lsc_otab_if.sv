@@ -5,8 +5,8 @@ interface lsc_otab_if #(
 );
   import lsc_pkg::*;
 
-  op_id_t    id[Ports];
-  otab_row_t row[Ports];
+  op_id_t    id        [Ports];
+  otab_row_t row       [Ports];
   logic      set_valid;
   op_id_t    set_id;
 

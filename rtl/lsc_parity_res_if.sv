@@ -3,14 +3,14 @@
 interface lsc_parity_res_if;
   import lsc_pkg::*;
 
-  logic   par_valid[NumCtx];
+  logic par_valid[NumCtx];
   entry_t par_entry[NumCtx];
-  logic   par_value[NumCtx];
-  logic   par_erased[NumCtx];
+  logic par_value[NumCtx];
+  logic par_erased[NumCtx];
   round_t par_round[NumCtx];
-  logic   era_valid[NumCtx];
+  logic era_valid[NumCtx];
   entry_t era_entry[NumCtx];
-  logic   end_valid[NumCtx];
+  logic end_valid[NumCtx];
   entry_t end_entry[NumCtx];
   logic [NumCtx-1:0] ctx_done;
 

@@ -100,13 +100,13 @@ package lsc_pkg;
 
   // Conditions over the awaited outcomes o0 and o1
   typedef enum logic [2:0] {
-    CondIfOne    = 3'd0,
-    CondIfZero   = 3'd1,
-    CondIfXor    = 3'd2,
-    CondIfXnor   = 3'd3,
-    CondIfAnd    = 3'd4,
-    CondIfOr     = 3'd5,
-    CondAlways   = 3'd6
+    CondIfOne  = 3'd0,
+    CondIfZero = 3'd1,
+    CondIfXor  = 3'd2,
+    CondIfXnor = 3'd3,
+    CondIfAnd  = 3'd4,
+    CondIfOr   = 3'd5,
+    CondAlways = 3'd6
   } cond_e;
 
   // Gate codes on the issue port
@@ -296,10 +296,10 @@ package lsc_pkg;
 
   // Patch table row
   typedef struct packed {
-    slot_t      base;
+    slot_t          base;
     logic [SlotW:0] count;
-    dist_t      distance;
-    logic       enable;
+    dist_t          distance;
+    logic           enable;
   } patch_cfg_t;
 
   // Commit broadcast

@@ -1,8 +1,8 @@
 // Flop RAM wrapper, one read and one write port
 
 module lsc_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk,

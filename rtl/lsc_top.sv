@@ -3,59 +3,59 @@
 module lsc_top
   import lsc_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          round_sync,
+    input logic clk,
+    input logic rst_n,
+    input logic round_sync,
 
     // Register bus
-    input  logic [11:0]                   paddr,
-    input  logic                          psel,
-    input  logic                          penable,
-    input  logic                          pwrite,
-    input  logic [31:0]                   pwdata,
-    input  logic [3:0]                    pstrb,
-    input  logic [2:0]                    pprot,
-    output logic [31:0]                   prdata,
-    output logic                          pready,
-    output logic                          pslverr,
-    output logic                          irq,
+    input  logic [11:0] paddr,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+    output logic        irq,
 
     // Readout lanes
-    input  logic [NumLanes-1:0]           ro_tvalid,
-    output logic [NumLanes-1:0]           ro_tready,
-    input  logic [NumLanes-1:0][31:0]     ro_tdata,
+    input  logic [NumLanes-1:0]       ro_tvalid,
+    output logic [NumLanes-1:0]       ro_tready,
+    input  logic [NumLanes-1:0][31:0] ro_tdata,
 
     // Sequencer mask stream
-    output logic                          mask_tvalid,
-    input  logic                          mask_tready,
-    output logic [63:0]                   mask_tdata,
-    output logic                          mask_tlast,
+    output logic        mask_tvalid,
+    input  logic        mask_tready,
+    output logic [63:0] mask_tdata,
+    output logic        mask_tlast,
 
     // Sequencer issue port
-    output logic                          iss_tvalid,
-    input  logic                          iss_tready,
-    output logic [31:0]                   iss_tdata,
+    output logic        iss_tvalid,
+    input  logic        iss_tready,
+    output logic [31:0] iss_tdata,
 
     // Decoder event stream
-    output logic                          ev_tvalid,
-    input  logic                          ev_tready,
-    output logic [63:0]                   ev_tdata,
-    output logic                          ev_tlast,
+    output logic        ev_tvalid,
+    input  logic        ev_tready,
+    output logic [63:0] ev_tdata,
+    output logic        ev_tlast,
 
     // Decoder correction stream
-    input  logic                          cor_tvalid,
-    output logic                          cor_tready,
-    input  logic [31:0]                   cor_tdata,
+    input  logic        cor_tvalid,
+    output logic        cor_tready,
+    input  logic [31:0] cor_tdata,
 
     // Neighbor links
-    output logic                          east_tx_valid,
-    output logic [31:0]                   east_tx_data,
-    input  logic                          east_rx_valid,
-    input  logic [31:0]                   east_rx_data,
-    output logic                          west_tx_valid,
-    output logic [31:0]                   west_tx_data,
-    input  logic                          west_rx_valid,
-    input  logic [31:0]                   west_rx_data
+    output logic        east_tx_valid,
+    output logic [31:0] east_tx_data,
+    input  logic        east_rx_valid,
+    input  logic [31:0] east_rx_data,
+    output logic        west_tx_valid,
+    output logic [31:0] west_tx_data,
+    input  logic        west_rx_valid,
+    input  logic [31:0] west_rx_data
 );
 
   lsc_cadence_if cadence ();
@@ -79,25 +79,25 @@ module lsc_top
   lsc_link_rep_if link_rep ();
 
   lsc_sched u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .round_sync (round_sync),
-      .ctrl       (ctrl.sched),
-      .cadence    (cadence.src),
-      .plan       (plan.src),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .round_sync  (round_sync),
+      .ctrl        (ctrl.sched),
+      .cadence     (cadence.src),
+      .plan        (plan.src),
       .expect_words(expect_words.src),
-      .mask_map   (mask_map.sched),
-      .parity_res (parity_res.sched),
-      .alloc      (alloc.sched),
-      .otab       (otab_push.client),
-      .cond       (cond.sched),
-      .frame      (frame.sched),
-      .events     (events.sched),
-      .link_ctl   (link_ctl.sched),
-      .mask_tvalid(mask_tvalid),
-      .mask_tready(mask_tready),
-      .mask_tdata (mask_tdata),
-      .mask_tlast (mask_tlast)
+      .mask_map    (mask_map.sched),
+      .parity_res  (parity_res.sched),
+      .alloc       (alloc.sched),
+      .otab        (otab_push.client),
+      .cond        (cond.sched),
+      .frame       (frame.sched),
+      .events      (events.sched),
+      .link_ctl    (link_ctl.sched),
+      .mask_tvalid (mask_tvalid),
+      .mask_tready (mask_tready),
+      .mask_tdata  (mask_tdata),
+      .mask_tlast  (mask_tlast)
   );
 
   lsc_ingest u_ingest (
