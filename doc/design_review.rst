@@ -16,11 +16,9 @@ serious when it can corrupt an outcome, the frame or the round cadence, or
 hang the block, and minor otherwise. A test that currently fails is also
 listed, with its reason, in ``dv/tests/known_issues.list``.
 
-The cross-instance merge and the neighbor link are not built in this revision,
-and every push that names a cross-instance role is refused (checked by
-``regs_push_refusal``). Rows about them are marked not built yet. Their rule is
-recorded here and is settled in the link protocol specification before the
-link logic is written.
+The rules of the rows about cross-instance merges are settled in the link
+protocol specification, whose models were checked before the link logic was
+written.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +66,7 @@ link logic is written.
        instances fall out of step, because the context and entry were taken
        only at the start.
      - serious
-     - Not built yet. The partner reserves its context when it sends READY,
+     - The partner reserves its context when it sends READY,
        and the owner reserves its context and commit entry when it sends GO,
        so the promised start cannot fail.
      - ``link_split_entry_reserved``
@@ -78,9 +76,9 @@ link logic is written.
        stale READY pairs the next merge on that tag, shifting every later
        pairing. A READY sent into a reset is lost.
      - serious
-     - Not built yet. HELLO clears all handshake state of its link, a partner
-       that holds repeats READY every round, and a stale READY never pairs. The
-       link protocol is model-checked before the link logic is written.
+     - HELLO clears all handshake state of its link, a partner that holds
+       repeats READY every round, and a stale READY never pairs. The link
+       protocol was model-checked before the link logic was written.
      - ``link_reset_owner``, ``link_reset_partner``, ``link_stale_ready``,
        ``link_go_into_reset``
    * - 6
@@ -142,7 +140,7 @@ link logic is written.
      - A cross-instance merge lasted for the owner's distance even when the
        partner's patch was larger.
      - minor
-     - Not built yet. READY carries the partner's distance, and GO carries the
+     - READY carries the partner's distance, and GO carries the
        larger of the two.
      - ``link_merge_length``
    * - 14
@@ -204,7 +202,7 @@ link logic is written.
      - A cross-instance merge commits as reliable after the partner lost later
        rounds, through a partner reset or a later partner deadline.
      - serious
-     - Not built yet. The partner reports every active round as clean or
+     - The partner reports every active round as clean or
        erased, the owner ends the active rounds only after the last report or
        the link timeout, and a missing report counts as an erasure.
      - ``link_late_partner_round``
@@ -220,13 +218,14 @@ link logic is written.
      - Two tiles that each act as partner for the other's merge on the same
        context hold their reservations and wait for each other for good.
      - serious
-     - Not built yet. The link protocol specification settles the order of
-       reservations.
+     - A cross-instance instruction takes its context only when no older
+       queued instruction names it, as the link protocol specification
+       settles.
      - ``link_shared_context_order``
    * - 25
      - HELLO after a neighbor reset cancels a merge whose mask was already
        captured, so a seam is driven with no context collecting it.
      - serious
-     - Not built yet. A merge counts as started once its mask is captured,
+     - A merge counts as started once its mask is captured,
        and the owner completes it as unreliable.
      - ``link_hello_after_capture``

@@ -10,12 +10,9 @@ and west link ports, one 32-bit beat per cycle in each direction, with no
 backpressure. This document specifies that protocol, so that you can build the
 link endpoint, a neighbor model for the testbench and the link tests from it.
 
-The link endpoint (``lsc_link``) and the owner and partner roles are not built
-in this revision. The block refuses a merge or split whose role is not local,
-holds ``east_tx_valid`` and ``west_tx_valid`` low and ignores the receive
-ports (interface specification, section Neighbor links). The protocol was
-model-checked before its RTL is written, and the decisions that the models
-forced are part of the rules below.
+The protocol was model-checked before its RTL was written, and the decisions
+that the models forced are part of the rules below. What you see at the link
+ports is given in the interface specification, section Neighbor links.
 
 Pairings
 ========

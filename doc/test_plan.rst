@@ -306,8 +306,8 @@ Some cover properties are looser than their point or are missing:
 * The frame sees S and S dagger as the same update, so the gate kind is
   covered at the issue port.
 * The reset during a mask frame belongs to the scheduler checker, and the
-  reset under a merge across instances needs the link, which is not built in
-  this revision.
+  reset under a merge across instances is not yet written as a cover
+  property. The link tests reach it.
 
 
 Cross-instance merges and back-to-back conditionals
