@@ -424,6 +424,23 @@ module tb;
     end_test();
   end
 
+  // Dispatch
+  bit dispatch_ready = 1'b0;
+  bit test_found = 1'b0;
+
+  // Run every test in an initial block of its own, so that the C++ compiler
+  // of the Verilator build meets many small functions. One function holding
+  // every test took over 20 minutes to compile.
+  `define LSC_TEST(NAME, BODY) \
+  initial begin \
+    wait (dispatch_ready); \
+    if (test_name == NAME) begin \
+      test_found = 1'b1; \
+      BODY \
+      end_test(); \
+    end \
+  end
+
   `include "tb_stimulus.svh"
   `include "flow_tests.svh"
   `include "regs_tests.svh"
@@ -431,7 +448,6 @@ module tb;
   `include "link_tests.svh"
 
   initial begin
-    bit found;
 `ifdef VERILATOR
     // Keep running after a mismatch so that the test reports every one of them
     $c("Verilated::threadContextp()->errorLimit(1000000);");
@@ -456,12 +472,13 @@ module tb;
     rst_n_b = 1'b1;
     repeat (2) @(negedge clk);
 
-    run_flow_test(test_name, found);
-    if (!found) run_regs_test(test_name, found);
-    if (!found) run_cross_test(test_name, found);
-    if (!found) run_link_test(test_name, found);
-    if (!found) fail($sformatf("no test is called %s", test_name));
-    end_test();
+    // Start the named test
+    dispatch_ready = 1'b1;
+    @(negedge clk);
+    if (!test_found) begin
+      fail($sformatf("no test is called %s", test_name));
+      end_test();
+    end
   end
 
 endmodule

@@ -539,15 +539,10 @@ endtask
 // Dispatcher
 //--------------------------------------------------------------------------
 
-task automatic run_cross_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "cross_merge_zz": test_cross_merge(OpMergeZz);
-    "cross_merge_xx": test_cross_merge(OpMergeXx);
-    "cross_partial_last": test_cross_partial_last();
-    "cross_split_late": test_cross_split_late();
-    "cross_ops_mixed": test_cross_ops_mixed();
-    "cross_issue_latency": test_cross_issue_latency();
-    default: found = 1'b0;
-  endcase
-endtask
+// Dispatch
+`LSC_TEST("cross_merge_zz", test_cross_merge(OpMergeZz);)
+`LSC_TEST("cross_merge_xx", test_cross_merge(OpMergeXx);)
+`LSC_TEST("cross_partial_last", test_cross_partial_last();)
+`LSC_TEST("cross_split_late", test_cross_split_late();)
+`LSC_TEST("cross_ops_mixed", test_cross_ops_mixed();)
+`LSC_TEST("cross_issue_latency", test_cross_issue_latency();)

@@ -1482,45 +1482,37 @@ endtask
 // Dispatcher
 //--------------------------------------------------------------------------
 
-task automatic run_flow_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "merge_zz": test_merge(OpMergeZz, 0);
-    "merge_xx": test_merge(OpMergeXx, 0);
-    "merge_zz_pressure": test_merge(OpMergeZz, 25);
-    "merge_xx_pressure": test_merge(OpMergeXx, 25);
-    "seam_after_split": test_seam_after_split();
-    "grant_limits": test_grant_limits();
-    "deadline_edge": test_deadline_edge();
-    "round_wrap": test_round_wrap();
-    "split_holds": test_split_holds();
-    "issue_latency": test_issue_latency();
-    "random_rounds": test_random(2000);
-    "random_pauli": begin
-      random_gates = 1'b0;
-      test_random(2000);
-    end
-    "cond_age": test_cond_age();
-    "arm_latency": test_arm_latency();
-    "cond_back_to_back": test_cond_back_to_back(1, 0);
-    "cond_back_to_back_multi": test_cond_back_to_back(5, 0);
-    "cond_back_to_back_pressure": test_cond_back_to_back(5, 50);
-    "measure": test_measure();
-    "rotate_frame": test_rotate_frame();
-    "pauli_conds": test_pauli_conds();
-    "two_id_conds": test_two_id_conds();
-    "idle_counts": test_idle_counts();
-    "correction_after_split": test_correction_after_split();
-    "records_interleaved": test_records_interleaved();
-    "decoder_errors": test_decoder_errors();
-    "lost_round": test_lost_round();
-    "readout_beats": test_readout_beats();
-    "mask_late": test_mask_late();
-    "sync_pulse": test_sync_pulse();
-    "map_swap": test_map_swap();
-    "patch_table": test_patch_table();
-    "pauli_after_gate": test_pauli_after_gate();
-    "long_stall": test_long_stall();
-    default: found = 1'b0;
-  endcase
-endtask
+// Dispatch
+`LSC_TEST("merge_zz", test_merge(OpMergeZz, 0);)
+`LSC_TEST("merge_xx", test_merge(OpMergeXx, 0);)
+`LSC_TEST("merge_zz_pressure", test_merge(OpMergeZz, 25);)
+`LSC_TEST("merge_xx_pressure", test_merge(OpMergeXx, 25);)
+`LSC_TEST("seam_after_split", test_seam_after_split();)
+`LSC_TEST("grant_limits", test_grant_limits();)
+`LSC_TEST("deadline_edge", test_deadline_edge();)
+`LSC_TEST("round_wrap", test_round_wrap();)
+`LSC_TEST("split_holds", test_split_holds();)
+`LSC_TEST("issue_latency", test_issue_latency();)
+`LSC_TEST("random_rounds", test_random(2000);)
+`LSC_TEST("random_pauli", begin random_gates = 1'b0; test_random(2000); end)
+`LSC_TEST("cond_age", test_cond_age();)
+`LSC_TEST("arm_latency", test_arm_latency();)
+`LSC_TEST("cond_back_to_back", test_cond_back_to_back(1, 0);)
+`LSC_TEST("cond_back_to_back_multi", test_cond_back_to_back(5, 0);)
+`LSC_TEST("cond_back_to_back_pressure", test_cond_back_to_back(5, 50);)
+`LSC_TEST("measure", test_measure();)
+`LSC_TEST("rotate_frame", test_rotate_frame();)
+`LSC_TEST("pauli_conds", test_pauli_conds();)
+`LSC_TEST("two_id_conds", test_two_id_conds();)
+`LSC_TEST("idle_counts", test_idle_counts();)
+`LSC_TEST("correction_after_split", test_correction_after_split();)
+`LSC_TEST("records_interleaved", test_records_interleaved();)
+`LSC_TEST("decoder_errors", test_decoder_errors();)
+`LSC_TEST("lost_round", test_lost_round();)
+`LSC_TEST("readout_beats", test_readout_beats();)
+`LSC_TEST("mask_late", test_mask_late();)
+`LSC_TEST("sync_pulse", test_sync_pulse();)
+`LSC_TEST("map_swap", test_map_swap();)
+`LSC_TEST("patch_table", test_patch_table();)
+`LSC_TEST("pauli_after_gate", test_pauli_after_gate();)
+`LSC_TEST("long_stall", test_long_stall();)

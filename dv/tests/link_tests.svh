@@ -1550,27 +1550,22 @@ task automatic link_reset_under_traffic_test();
   link_wrap_up();
 endtask
 
-task automatic run_link_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "link_late_partner_round": link_late_partner_round_test();
-    "link_stale_ready": link_stale_ready_test();
-    "link_shared_context_order": link_shared_context_order_test();
-    "link_split_entry_reserved": link_split_entry_reserved_test();
-    "link_hello_after_capture": link_hello_after_capture_test();
-    "link_go_into_reset": link_go_into_reset_test();
-    "link_hello_at_phase0": link_hello_at_phase0_test();
-    "link_report_timeout_tie": link_report_timeout_tie_test();
-    "link_timeout_minimum": link_timeout_minimum_test();
-    "link_hello_flushes_queue": link_hello_flushes_queue_test();
-    "link_split_report_at_hello": link_split_report_at_hello_test();
-    "link_reset_loses_newest": link_reset_loses_newest_test();
-    "link_merge_length": link_merge_length_test();
-    "link_errors": link_errors_test();
-    "link_rx_after_reset": link_rx_after_reset_test();
-    "link_reset_owner": link_reset_steps_test(0);
-    "link_reset_partner": link_reset_steps_test(1);
-    "link_reset_under_traffic": link_reset_under_traffic_test();
-    default: found = 1'b0;
-  endcase
-endtask
+// Dispatch
+`LSC_TEST("link_late_partner_round", link_late_partner_round_test();)
+`LSC_TEST("link_stale_ready", link_stale_ready_test();)
+`LSC_TEST("link_shared_context_order", link_shared_context_order_test();)
+`LSC_TEST("link_split_entry_reserved", link_split_entry_reserved_test();)
+`LSC_TEST("link_hello_after_capture", link_hello_after_capture_test();)
+`LSC_TEST("link_go_into_reset", link_go_into_reset_test();)
+`LSC_TEST("link_hello_at_phase0", link_hello_at_phase0_test();)
+`LSC_TEST("link_report_timeout_tie", link_report_timeout_tie_test();)
+`LSC_TEST("link_timeout_minimum", link_timeout_minimum_test();)
+`LSC_TEST("link_hello_flushes_queue", link_hello_flushes_queue_test();)
+`LSC_TEST("link_split_report_at_hello", link_split_report_at_hello_test();)
+`LSC_TEST("link_reset_loses_newest", link_reset_loses_newest_test();)
+`LSC_TEST("link_merge_length", link_merge_length_test();)
+`LSC_TEST("link_errors", link_errors_test();)
+`LSC_TEST("link_rx_after_reset", link_rx_after_reset_test();)
+`LSC_TEST("link_reset_owner", link_reset_steps_test(0);)
+`LSC_TEST("link_reset_partner", link_reset_steps_test(1);)
+`LSC_TEST("link_reset_under_traffic", link_reset_under_traffic_test();)

@@ -258,11 +258,11 @@ endtask
 // REGS_HEADER_C
 `ifdef REGS_HEADER_C
 `include "regs_header.svh"
+`else
+task automatic regs_header_test();
+  regs_fail("the build has no dv/tests/regs_header.c and no REGS_HEADER_C define");
+endtask
 `endif
-
-// Test dispatcher
-
-bit regs_test_done;
 
 // Start the helper processes that run beside every test
 task automatic regs_start_helpers();
@@ -276,158 +276,33 @@ task automatic regs_start_helpers();
   end
 endtask
 
-// Each test runs in a forked process of its own, which Verilator compiles as a
-// function of its own. One function holding every test took minutes to compile.
-task automatic run_regs_test(input string name, output bit found);
+// Name the test and start its helpers
+task automatic regs_begin(input string name);
   regs_test_name = name;
-  regs_test_done = 0;
-  found = 1;
   regs_start_helpers();
-  case (name)
-    "regs_reset_values":
-    fork
-      begin
-        regs_reset_values_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "regs_access":
-    fork
-      begin
-        regs_access_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "regs_push_refusal":
-    fork
-      begin
-        regs_push_refusal_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "regs_irq":
-    fork
-      begin
-        regs_irq_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "regs_log":
-    fork
-      begin
-        regs_log_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "reset_first_access":
-    fork
-      begin
-        reset_first_access_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "reset_apb_held":
-    fork
-      begin
-        reset_apb_held_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "reset_outputs":
-    fork
-      begin
-        reset_outputs_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "reset_mid_traffic":
-    fork
-      begin
-        reset_mid_traffic_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "reset_random_start":
-    fork
-      begin
-        reset_random_start_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "frame_s_gate":
-    fork
-      begin
-        frame_s_gate_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "ffwd_arm_timing":
-    fork
-      begin
-        ffwd_arm_timing_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "session_stale_record":
-    fork
-      begin
-        session_stale_record_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "regs_shadow":
-    fork
-      begin
-        regs_shadow_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "regs_map_window":
-    fork
-      begin
-        regs_map_window_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "regs_counters":
-    fork
-      begin
-        regs_counters_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "erasure_late_round":
-    fork
-      begin
-        erasure_late_round_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "push_at_commit":
-    fork
-      begin
-        push_at_commit_test();
-        regs_test_done = 1;
-      end
-    join_none
-    "regs_header":
-`ifdef REGS_HEADER_C
-    fork
-      begin
-        regs_header_test();
-        regs_test_done = 1;
-      end
-    join_none
-`else
-    begin
-      regs_fail("the build has no dv/tests/regs_header.c and no REGS_HEADER_C define");
-      regs_test_done = 1;
-    end
-`endif
-    default: begin
-      found = 0;
-      regs_test_done = 1;
-    end
-  endcase
-  wait (regs_test_done);
 endtask
+
+// Dispatch
+`LSC_TEST("regs_reset_values", begin regs_begin("regs_reset_values"); regs_reset_values_test(); end)
+`LSC_TEST("regs_access", begin regs_begin("regs_access"); regs_access_test(); end)
+`LSC_TEST("regs_push_refusal", begin regs_begin("regs_push_refusal"); regs_push_refusal_test(); end)
+`LSC_TEST("regs_irq", begin regs_begin("regs_irq"); regs_irq_test(); end)
+`LSC_TEST("regs_log", begin regs_begin("regs_log"); regs_log_test(); end)
+`LSC_TEST("reset_first_access",
+          begin regs_begin("reset_first_access"); reset_first_access_test(); end)
+`LSC_TEST("reset_apb_held", begin regs_begin("reset_apb_held"); reset_apb_held_test(); end)
+`LSC_TEST("reset_outputs", begin regs_begin("reset_outputs"); reset_outputs_test(); end)
+`LSC_TEST("reset_mid_traffic", begin regs_begin("reset_mid_traffic"); reset_mid_traffic_test(); end)
+`LSC_TEST("reset_random_start",
+          begin regs_begin("reset_random_start"); reset_random_start_test(); end)
+`LSC_TEST("frame_s_gate", begin regs_begin("frame_s_gate"); frame_s_gate_test(); end)
+`LSC_TEST("ffwd_arm_timing", begin regs_begin("ffwd_arm_timing"); ffwd_arm_timing_test(); end)
+`LSC_TEST("session_stale_record",
+          begin regs_begin("session_stale_record"); session_stale_record_test(); end)
+`LSC_TEST("regs_shadow", begin regs_begin("regs_shadow"); regs_shadow_test(); end)
+`LSC_TEST("regs_map_window", begin regs_begin("regs_map_window"); regs_map_window_test(); end)
+`LSC_TEST("regs_counters", begin regs_begin("regs_counters"); regs_counters_test(); end)
+`LSC_TEST("erasure_late_round",
+          begin regs_begin("erasure_late_round"); erasure_late_round_test(); end)
+`LSC_TEST("push_at_commit", begin regs_begin("push_at_commit"); push_at_commit_test(); end)
+`LSC_TEST("regs_header", begin regs_begin("regs_header"); regs_header_test(); end)
