@@ -368,7 +368,15 @@ the cycle in which its ``cond.release_patch`` bit is high. ``cond.arm_valid``
 (one bit per patch) and ``cond.arm_idx`` are driven combinationally in the
 arming cycle. The feed-forward unit records the patch transform and marks the
 entry armed at the end of that cycle. An entry that is already decided not
-taken is dropped in the same cycle, so its patch is released in the next. A
+taken is dropped in the same cycle, so its patch is released in the next.
+
+A commit that decides an armed conditional not taken releases its patch in the
+cycle in which ``commit_bus`` carries the commit, one cycle after the commit
+edge, as the interface requires. For that release the unit keeps, for every
+armed non-Pauli entry that one commit can decide, the awaited ID and the
+outcomes that leave it not taken in registers, so the release only compares
+``commit_bus`` with them and the condition logic stays off the arming path.
+An issued conditional releases its patch in the cycle after the transfer. A
 decided, taken conditional is selected from the armed register in the next
 cycle, so its issue beat is valid from phase 2 when it arms in phase 0.
 

@@ -15,6 +15,7 @@ module lsc_ffwd
 );
 
   localparam int unsigned NumAwait = 2;
+  localparam int unsigned NumOutcomes = 2;
   localparam int unsigned LevelW = CondW + 1;
 
   typedef logic [CondEntries-1:0] cond_vec_t;
@@ -84,48 +85,57 @@ module lsc_ffwd
     return grant;
   endfunction
 
-  cond_vec_t                    valid_q;
-  cond_vec_t                    armed_q;
-  cond_vec_t                    in_port_q;
-  cond_vec_t                    older_q       [CondEntries];
-  cond_entry_t                  entry_q       [CondEntries];
-  await_t                       await_q       [CondEntries] [NumAwait];
-  xform_t                       xform_q       [CondEntries];
+  cond_vec_t                     valid_q;
+  cond_vec_t                     armed_q;
+  cond_vec_t                     in_port_q;
+  cond_vec_t                     older_q        [CondEntries];
+  cond_entry_t                   entry_q        [CondEntries];
+  await_t                        await_q        [CondEntries] [NumAwait];
+  xform_t                        xform_q        [CondEntries];
 
-  instr_cond_t                  push;
-  cond_vec_t                    free_vec;
-  cond_idx_t                    free_idx;
-  logic                         full;
-  await_t                       push_await    [   NumAwait];
-  logic                         push_unknown  [   NumAwait];
-  logic                         alloc;
+  instr_cond_t                   push;
+  cond_vec_t                     free_vec;
+  cond_idx_t                     free_idx;
+  logic                          full;
+  await_t                        push_await     [   NumAwait];
+  logic                          push_unknown   [   NumAwait];
+  logic                          alloc;
 
-  await_t                       await_now     [CondEntries] [NumAwait];
-  cond_vec_t                    arm_now;
-  cond_vec_t                    decided;
-  cond_vec_t                    taken;
-  cond_vec_t                    want_issue;
-  cond_vec_t                    want_pauli;
-  cond_vec_t                    drop;
-  cond_vec_t                    grant_issue;
-  cond_vec_t                    grant_pauli;
+  await_t                        await_now      [CondEntries] [NumAwait];
+  cond_vec_t                     arm_now;
+  cond_vec_t                     decided;
+  cond_vec_t                     taken;
+  cond_vec_t                     want_issue;
+  cond_vec_t                     want_pauli;
+  cond_vec_t                     drop;
+  cond_vec_t                     grant_issue;
+  cond_vec_t                     grant_pauli;
 
-  logic                         port_load;
-  logic                         port_transfer;
-  issue_beat_t                  beat_q;
-  cond_idx_t                    beat_idx_q;
-  logic                         beat_valid_q;
-  logic                         pauli_valid_q;
-  frame_upd_t                   pauli_upd_q;
-  issue_beat_t                  issue_next;
-  frame_upd_t                   pauli_next;
-  cond_idx_t                    issue_idx;
+  logic                          port_load;
+  logic                          port_transfer;
+  issue_beat_t                   beat_q;
+  cond_idx_t                     beat_idx_q;
+  logic                          beat_valid_q;
+  logic                          pauli_valid_q;
+  frame_upd_t                    pauli_upd_q;
+  issue_beat_t                   issue_next;
+  frame_upd_t                    pauli_next;
+  cond_idx_t                     issue_idx;
 
-  cond_vec_t                    free_now;
-  cond_vec_t                    valid_d;
-  logic        [NumPatches-1:0] release_d;
-  logic        [NumPatches-1:0] release_q;
-  logic        [    LevelW-1:0] level_q;
+  cond_vec_t                     free_now;
+  cond_vec_t                     valid_d;
+  logic        [ NumPatches-1:0] release_d;
+  logic        [ NumPatches-1:0] release_q;
+  logic        [ NumPatches-1:0] release_now;
+
+  // Armed entries that the next commit of one ID can decide not taken
+  cond_vec_t                     watch_q;
+  op_id_t                        watch_id_q     [CondEntries];
+  logic        [NumOutcomes-1:0] watch_drop_q   [CondEntries];
+  cond_vec_t                     watch_next;
+  op_id_t                        watch_id_next  [CondEntries];
+  logic        [NumOutcomes-1:0] watch_drop_next[CondEntries];
+  logic        [     LevelW-1:0] level_q;
 
   // Decode the pushed conditional
   assign push = instr_cond_t'(cond.push_instr);
@@ -302,11 +312,61 @@ module lsc_ffwd
     end
   end
 
-  // Release the patches of dropped or issued non-Pauli conditionals
+  // Find what the next commit can decide. Only an entry with one awaited ID
+  // left, or two equal ones, can be decided by a single commit.
+  always_comb begin
+    for (int e = 0; e < CondEntries; e++) begin
+      logic left0;
+      logic left1;
+      left0 = !await_now[e][0].known;
+      left1 = !await_now[e][1].known;
+      watch_next[e] = valid_d[e] && (armed_q[e] || arm_now[e]) && !entry_q[e].is_pauli &&
+          (left0 || left1) && (!(left0 && left1) || entry_q[e].id0 == entry_q[e].id1);
+      watch_id_next[e] = left0 ? entry_q[e].id0 : entry_q[e].id1;
+      for (int v = 0; v < NumOutcomes; v++) begin
+        logic o0;
+        logic o1;
+        o0 = left0 ? 1'(v) : await_now[e][0].outcome;
+        o1 = left1 ? 1'(v) : await_now[e][1].outcome;
+        watch_drop_next[e][v] = !cond_taken(entry_q[e].code, o0, o1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_q <= '0;
+    end else begin
+      watch_q <= watch_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < CondEntries; e++) begin
+      watch_id_q[e]   <= watch_id_next[e];
+      watch_drop_q[e] <= watch_drop_next[e];
+    end
+  end
+
+  // Release a patch in the cycle of the commit that decides its armed
+  // conditional not taken. This matches the drop of that cycle, but is taken
+  // from registered terms to keep the commit bus off the grant path.
+  always_comb begin
+    release_now = '0;
+    for (int e = 0; e < CondEntries; e++) begin
+      if (watch_q[e] && commit_bus.valid && commit_bus.data.op_id == watch_id_q[e] &&
+          watch_drop_q[e][commit_bus.data.outcome]) begin
+        release_now[entry_q[e].patch] = 1'b1;
+      end
+    end
+  end
+
+  // Release the others a cycle later: an entry dropped as it arms, and an
+  // issued one
   always_comb begin
     release_d = '0;
     for (int e = 0; e < CondEntries; e++) begin
-      if (drop[e] && !entry_q[e].is_pauli) begin
+      if (drop[e] && !armed_q[e] && !entry_q[e].is_pauli) begin
         release_d[entry_q[e].patch] = 1'b1;
       end
     end
@@ -394,7 +454,7 @@ module lsc_ffwd
     end
   end
 
-  assign cond.release_patch = release_q;
+  assign cond.release_patch = release_q | release_now;
   assign cond.level = level_q;
 
   // Fields that a conditional does not use

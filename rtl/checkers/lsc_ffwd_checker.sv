@@ -168,6 +168,7 @@ module lsc_ffwd_checker
   logic        [CondEntries-1:0] model_armed;
   logic        [CondEntries-1:0] model_pauli;
   logic        [CondEntries-1:0] model_issued;
+  patch_t                        model_patch   [CondEntries];
   cond_e                         model_code    [CondEntries];
   op_id_t                        model_id      [CondEntries] [NumAwait];
   logic        [   NumAwait-1:0] model_known   [CondEntries];
@@ -227,6 +228,7 @@ module lsc_ffwd_checker
           model_armed[e]   <= 1'b0;
           model_issued[e]  <= 1'b0;
           model_pauli[e]   <= push.is_pauli;
+          model_patch[e]   <= push.patch_a;
           model_code[e]    <= push.code;
           model_id[e][0]   <= push.id0;
           model_id[e][1]   <= push.id1;
@@ -390,6 +392,24 @@ module lsc_ffwd_checker
       push_xform[push_idx] <= xform[push.patch_a];
     end
   end
+
+  // Release a patch in the cycle of the commit that decides its armed
+  // conditional not taken
+  logic [NumPatches-1:0] commit_release;
+
+  always_comb begin
+    commit_release = '0;
+    for (int e = 0; e < CondEntries; e++) begin
+      if (decided_by_commit[e] && !model_pauli[e] && !condition_holds(
+              model_code[e], outcome_now[e]
+          )) begin
+        commit_release[model_patch[e]] = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (commit_release & ~release_patch) == '0)
+  else $error("ffwd: patch not released in the cycle of its not-taken commit, %b", commit_release);
 
   c_cond_decided_by_commit :
   cover property (@(posedge clk) disable iff (!rst_n) decided_by_commit != '0);
