@@ -66,6 +66,9 @@ module lsc_parity_xlink
   index_t             reports      [  NumCtx];
   logic               tail_live    [  NumCtx];
 
+  // Owner contexts whose next planned round is a split round
+  logic               next_split   [  NumCtx];
+
   // Partner rounds: merged rounds after the last merge round go unreported
   logic               merge_over   [  NumCtx];
   logic               win_reported [  NumCtx];
@@ -366,6 +369,24 @@ module lsc_parity_xlink
     end
   end
 
+  // Note the owner split rounds as they are planned. A merge broken by a HELLO
+  // splits ahead of its planned last round, so a merge round whose next round
+  // is the split ends the merge. The plan of a round comes in phase 1 of the
+  // round before, so it is still here when the window of that round before
+  // opens.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        next_split[c] <= 1'b0;
+      end
+    end else if (plan_valid) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        next_split[c] <= plan_active[c] && (plan_xlink[c].role == RoleOwner)
+            && plan_xlink[c].split_round;
+      end
+    end
+  end
+
   // Count owner rounds and reports
   logic alloc[NumCtx];
 
@@ -475,11 +496,12 @@ module lsc_parity_xlink
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCtx; c++) begin
       if (alloc[c]) begin
-        slot_round[c][begun[c][PendingW-1:0]]   <= open_round[PendingW-1:0];
-        slot_entry[c][begun[c][PendingW-1:0]]   <= open_entry[c];
+        slot_round[c][begun[c][PendingW-1:0]] <= open_round[PendingW-1:0];
+        slot_entry[c][begun[c][PendingW-1:0]] <= open_entry[c];
         slot_partial[c][begun[c][PendingW-1:0]] <= open_parity_round[c];
-        slot_split[c][begun[c][PendingW-1:0]]   <= open_xlink[c].split_round;
-        slot_last[c][begun[c][PendingW-1:0]]    <= open_last_round[c];
+        slot_split[c][begun[c][PendingW-1:0]] <= open_xlink[c].split_round;
+        slot_last[c][begun[c][PendingW-1:0]]    <= open_last_round[c]
+            || (next_split[c] && !open_xlink[c].split_round);
       end
       if (own_close[c]) begin
         slot_own_par[c][tail[c]] <= close_parity[c];

@@ -57,9 +57,11 @@ module lsc_sched_request
   logic [NumPatches-1:0] two;
   logic [NumPatches-1:0] needs_ctx;
   logic [NumPatches-1:0] ready_q;
+  logic [NumPatches-1:0] split_owner;
+  logic [NumPatches-1:0] broken_split;
   logic [NumPatches-1:0] valid_q;
-  logic [NumPatches-1:0] older       [NumPatches];
-  logic [NumPatches-1:0] claim_before[NumPatches];
+  logic [NumPatches-1:0] older        [NumPatches];
+  logic [NumPatches-1:0] claim_before [NumPatches];
 
   logic [NumPatches-1:0] request;
   logic [NumPatches-1:0] older_claim;
@@ -99,6 +101,7 @@ module lsc_sched_request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= '0;
+      split_owner <= '0;
       valid_q <= '0;
       joined <= '0;
       two <= '0;
@@ -119,8 +122,14 @@ module lsc_sched_request
         pair_t k;
         logic  head_here;
         logic  in_order;
+        logic  owner_split;
+        logic  link_hello;
         k = pair_of(head[p].instr.link_west, head[p].instr.tag);
         head_here = head[p].valid && head[p].instr.patch_a == patch_t'(p);
+        owner_split = head_here && head[p].instr.opcode == OpSplit &&
+            head[p].instr.role == RoleOwner && pair[k].role == RoleOwner &&
+            pair[k].step == PairRunning && pair[k].patch == patch_t'(p);
+        link_hello = hello[head[p].instr.link_west];
         in_order = started_all[head[p].instr.ctx] == head[p].instr.aux[OrderCtxLsb+:OrderW] && started_tag[k] == head[p].instr.aux[OrderTagLsb+:OrderW] &&
             !marked[k] && pair_idle[k];
         instr[p] <= head[p].instr;
@@ -145,12 +154,11 @@ module lsc_sched_request
             head[p].instr.opcode, head[p].instr.role
         ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RoleOwner && in_order &&
             ready_latched[k] && ends_soon[p];
-        kind_split_go[p] <= head_here && head[p].instr.opcode == OpSplit && head[p].instr.role == RoleOwner &&
-            pair[k].role == RoleOwner && pair[k].step == PairRunning && pair[k].patch == patch_t'(p) &&
-            !pair[k].broken && near_end[p];
-        kind_split[p] <= head_here && head[p].instr.opcode == OpSplit && head[p].instr.role == RoleOwner &&
-            pair[k].role == RoleOwner && pair[k].step == PairRunning && pair[k].patch == patch_t'(p) &&
-            pair[k].broken && merge_end[p];
+        kind_split_go[p] <= owner_split && !pair[k].broken && !link_hello && near_end[p];
+        // A broken owner leaves its merge at the next decision, in any merge
+        // round. A HELLO of this cycle counts as a break already.
+        kind_split[p] <= owner_split && (pair[k].broken || link_hello);
+        split_owner[p] <= owner_split;
       end
       ready_q <= ready;
       for (int i = 0; i < NumPatches; i++) begin
@@ -166,7 +174,9 @@ module lsc_sched_request
     end
   end
 
-  // Raise requests from the registered heads
+  // Raise requests from the registered heads. A HELLO in the last two cycles
+  // of the round withdraws the link's requests, but raises the split of an
+  // owner's merge that it breaks, because that split leaves at this boundary.
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       logic   patch_ok;
@@ -175,9 +185,11 @@ module lsc_sched_request
       b = instr[p].patch_b;
       patch_ok = valid_q[p] && !(held[p] && !release_patch[p]) && enable_next[p];
       partner_ok = valid_q[b] && !(held[b] && !release_patch[b]) && enable_next[b];
-      request[p] = (ready_q[p] || kind_reserve[p] || kind_go[p] || kind_split_go[p] ||
-                    kind_split[p]) && patch_ok && (!two[p] || partner_ok) &&
-          !(linked[p] && (hello[instr[p].link_west] || hello_prev[instr[p].link_west]));
+      broken_split[p] = split_owner[p] &&
+          (pair[pair_of(instr[p].link_west, instr[p].tag)].broken || hello[instr[p].link_west]);
+      request[p] = ((ready_q[p] || kind_reserve[p] || kind_go[p] || kind_split_go[p]) &&
+                    !(linked[p] && (hello[instr[p].link_west] || hello_prev[instr[p].link_west])) ||
+                    broken_split[p]) && patch_ok && (!two[p] || partner_ok);
     end
   end
 
