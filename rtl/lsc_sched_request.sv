@@ -52,23 +52,30 @@ module lsc_sched_request
 );
 
   localparam int unsigned CountBits = 4;
+  localparam int unsigned NumWithdraw = 2 ** NumLinks;
 
-  logic [NumPatches-1:0] ready;
-  logic [NumPatches-1:0] two;
-  logic [NumPatches-1:0] needs_ctx;
-  logic [NumPatches-1:0] ready_q;
-  logic [NumPatches-1:0] split_owner;
-  logic [NumPatches-1:0] broken_split;
-  logic [NumPatches-1:0] valid_q;
-  logic [NumPatches-1:0] older        [NumPatches];
-  logic [NumPatches-1:0] claim_before [NumPatches];
+  typedef logic [CountBits-1:0] count_t;
 
-  logic [NumPatches-1:0] request;
-  logic [NumPatches-1:0] older_claim;
-  logic [NumPatches-1:0] cand_sure;
-  logic [NumPatches-1:0] cand_late;
-  logic [NumPatches-1:0] sure_next;
-  logic [NumPatches-1:0] late_next;
+  logic   [NumPatches-1:0] ready;
+  logic   [NumPatches-1:0] two;
+  logic   [NumPatches-1:0] needs_ctx;
+  logic   [NumPatches-1:0] ready_q;
+  logic   [NumPatches-1:0] split_owner;
+  logic   [NumPatches-1:0] broken_split;
+  logic   [NumPatches-1:0] valid_q;
+  logic   [NumPatches-1:0] older        [NumPatches];
+  logic   [NumPatches-1:0] claim_before [NumPatches];
+
+  logic   [NumPatches-1:0] request;
+  logic   [NumPatches-1:0] older_claim;
+  logic   [NumPatches-1:0] cand_sure;
+  logic   [NumPatches-1:0] cand_late;
+  logic   [NumPatches-1:0] sure_next;
+  logic   [NumPatches-1:0] late_next;
+
+  // Older entry counts for each set of links withdrawn by a HELLO at phase 0
+  count_t                  older_sure_by[NumPatches] [NumWithdraw];
+  count_t                  older_all_by [NumPatches] [NumWithdraw];
 
   // Decode the heads
   always_comb begin
@@ -216,8 +223,10 @@ module lsc_sched_request
       sure <= '0;
       late <= '0;
       for (int i = 0; i < NumPatches; i++) begin
-        older_sure[i] <= '0;
-        older_all[i]  <= '0;
+        for (int m = 0; m < NumWithdraw; m++) begin
+          older_sure_by[i][m] <= '0;
+          older_all_by[i][m]  <= '0;
+        end
         older_late[i] <= '0;
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -228,28 +237,38 @@ module lsc_sched_request
       sure <= sure_next;
       late <= late_next;
       for (int i = 0; i < NumPatches; i++) begin
-        logic [CountBits-1:0] sure_count;
-        logic [CountBits-1:0] all_count;
         logic [NumCtx-1:0] late_ctx;
-        sure_count = '0;
-        all_count  = '0;
-        late_ctx   = '0;
+        late_ctx = '0;
         for (int j = 0; j < NumPatches; j++) begin
-          if (j != i && older[j][i]) begin
-            if (cand_sure[j]) begin
-              sure_count += 1'b1;
-            end
-            if (cand_sure[j] || cand_late[j]) begin
-              all_count += 1'b1;
-            end
-            if (cand_late[j]) begin
-              late_ctx[instr[j].ctx] = 1'b1;
-            end
+          if (j != i && older[j][i] && cand_late[j]) begin
+            late_ctx[instr[j].ctx] = 1'b1;
           end
         end
-        older_sure[i] <= sure_count;
-        older_all[i]  <= all_count;
         older_late[i] <= late_ctx;
+
+        // Count once for every set of links that a HELLO may withdraw
+        for (int m = 0; m < NumWithdraw; m++) begin
+          count_t sure_count;
+          count_t all_count;
+          logic [NumLinks-1:0] withdraw;
+          withdraw   = NumLinks'(m);
+          sure_count = '0;
+          all_count  = '0;
+          for (int j = 0; j < NumPatches; j++) begin
+            logic withdrawn;
+            withdrawn = linked[j] && withdraw[instr[j].link_west];
+            if (j != i && older[j][i] && !withdrawn) begin
+              if (cand_sure[j]) begin
+                sure_count += 1'b1;
+              end
+              if (cand_sure[j] || cand_late[j]) begin
+                all_count += 1'b1;
+              end
+            end
+          end
+          older_sure_by[i][m] <= sure_count;
+          older_all_by[i][m]  <= all_count;
+        end
       end
       for (int c = 0; c < NumCtx; c++) begin
         for (int i = 0; i < NumPatches; i++) begin
@@ -260,6 +279,15 @@ module lsc_sched_request
               (!linked[i] || kind_split[i]);
         end
       end
+    end
+  end
+
+  // Leave out the requests of a link whose HELLO comes in the phase-0 cycle,
+  // because the grant step withdraws them
+  always_comb begin
+    for (int i = 0; i < NumPatches; i++) begin
+      older_sure[i] = older_sure_by[i][hello];
+      older_all[i]  = older_all_by[i][hello];
     end
   end
 
