@@ -273,6 +273,11 @@ Every received report is checked before it is used:
        ``partial`` bit that does not match
      - Dropped and not counted, with ``parity_link_error``.
 
+A merge round that the next plan follows with the split round of the same
+context ends the merge, so the unit marks it as the merge's last round. This
+covers an owner's merge that a HELLO splits before its planned last round,
+whose last merge round was planned without ``last_round``.
+
 A HELLO clears the last epochs of its link. After a HELLO a started partner
 pairing sends no more reports. A partner waiting to report its split round
 drops that report and pulses ``ctx_done`` in the next cycle. An owner pairing
@@ -317,8 +322,9 @@ enables of phase 63.
      - by phase 61 for a request of the grant step, by phase 63 for a promised
        start
    * - A HELLO
-     - in phases 62, 63 and 0 it withdraws the link's cross-instance requests
-       of that boundary
+     - in phases 62 and 63 it withdraws the link's cross-instance requests of
+       that boundary and raises the split of an owner's merge that it breaks,
+       in phase 0 it withdraws all of them
 
 A change that comes later takes part in the next boundary. In the final stage
 a request is granted when its context was free at ranking or is free now, and
@@ -328,9 +334,17 @@ that needs an entry (GO, SPLIT-GO or a broken owner's split) counts every
 older local request whose context may still be released as taking an entry, so
 that its control beat does not wait for the late terms on its way to the link
 endpoint. A request withdrawn by a HELLO in phase 62 or 63 is left out of that
-count. One withdrawn by a HELLO in
-the phase-0 cycle itself still counts, so a younger request can then wait a
-round although an entry was free.
+count. For a HELLO in the phase-0 cycle itself the request unit registers the
+counts of older entry takers once for every set of links that the HELLO can
+withdraw (none, east, west, both), and the final stage takes the set of the
+HELLO strobes of that cycle through a 4-to-1 select, so a withdrawn request
+never holds an entry against a younger one.
+
+The split of an owner's merge that a HELLO broke requests at every boundary
+from the first one after the HELLO, in any merge or merged round. A HELLO in
+phase 62 or 63 counts as a break already in the ranking, and the split's kind
+is registered in phase 63 with that HELLO, so the split is granted at the
+boundary that follows like the partner's split.
 
 Commit and feed-forward
 -----------------------

@@ -560,16 +560,33 @@ the split ends. While no cross-instance merge is queued, these rules change
 nothing.
 
 A HELLO decoded on a link cancels or breaks the pairings of that link as the
-link specification states. An owner's merge that a HELLO breaks before its last
-merge round is cut short, so that the round decided at the next phase 0 is its
-last merge round, and its split then raises a request like a local split. This
-keeps the end of the merge's active rounds in the plan, so that its ID commits. Every cross-instance merge on that link that is
-queued at the HELLO, and every cross-instance split whose pairing is gone,
-leaves the queue once it heads it (a merge also only in its context and tag
-order), outside phase 0 and one per cycle. An owner's merge or split that
-leaves this way, and an owner's merge whose GO was cancelled, is committed
-unreliable with outcome 0 by the commit unit, and a cancelled GO also frees its
-commit entry. A partner's instruction is dropped.
+link specification states. Both sides leave a broken pairing at the first
+phase 0 after the HELLO, unless the HELLO is decoded in that phase-0 cycle
+itself, in which case they leave at the next one. The partner's merge is
+decided as split for the next round. The owner's split raises a request then,
+in any merge or merged round, and needs a commit entry like a local split. If
+it is granted, the merge's active rounds end with the round before the split.
+If no entry is free, the patch stays merged and the split requests again at
+every phase 0, and the merge's active rounds end no later than the round
+decided at the first of them, so that its ID can commit. A HELLO decoded in
+phase 62 or 63 withdraws the other cross-instance requests of its link from the
+phase-0 decision that follows, and one decoded in the phase-0 cycle withdraws
+all of them. A withdrawn request takes no commit entry, and the younger
+requests of that decision are given the free entries as if it had not been
+raised.
+
+Every cross-instance merge on that link that is queued at the HELLO, and every
+cross-instance split whose pairing is gone, leaves the queue once it heads it
+(a merge also only in its context and tag order), outside phase 0 and one per
+cycle. An owner's merge or split that leaves this way, and an owner's merge
+whose GO was cancelled, is committed unreliable with outcome 0 by the commit
+unit, and a cancelled GO also frees its commit entry. A partner's instruction
+is dropped.
+
+A partner's split leaves the queue in the same way when it heads its queue only
+after its pairing has split, for example when it was pushed after the SPLIT-GO
+had been decoded, or after a HELLO broke the pairing. Its patch then takes part
+in the decisions from the next phase 0 on.
 
 Mask stream
 ===========
