@@ -1550,6 +1550,364 @@ task automatic link_reset_under_traffic_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// Helpers for the grant tests below
+//--------------------------------------------------------------------------
+
+// Measures whose final records wait until released, so that each keeps its
+// commit entry. They take turns on the given patches and contexts.
+task automatic hold_entries(input int side, input int first_id, input int count,
+                            input int patches[$], input int contexts[$]);
+  for (int i = 0; i < count; i++) begin
+    int patch;
+    patch = patches[i%patches.size()];
+    push(side, instr_measure(patch, 0, contexts[i%contexts.size()], first_id + i, patch, PauliX));
+    intend(side, first_id + i, 1'(draw(side, 2)), 0, 1'b0, 1'b0, 1, 1, 1000);
+  end
+endtask
+
+task automatic release_held(input int side, input int first_id, input int count);
+  for (int id = first_id; id < first_id + count; id++) begin
+    intents[side][id].delay_frames = 1;
+    if (intents[side][id].delay_left > 1) intents[side][id].delay_left = 1;
+  end
+endtask
+
+function automatic int measures_seen(int side, int patches[$], int from_number);
+  int n;
+  n = 0;
+  foreach (patches[i]) n += action_rounds(side, patches[i], ActMeasureZ, from_number, 65535);
+  return n;
+endfunction
+
+// Wait until the given measures have all run, and give up after some rounds
+task automatic wait_measures(input int side, input int patches[$], input int from_number,
+                             input int count, output bit done);
+  for (int wait_rounds = 0; wait_rounds < 60; wait_rounds++) begin
+    if (measures_seen(side, patches, from_number) >= count) break;
+    wait_cycles(RoundCycles);
+  end
+  done = measures_seen(side, patches, from_number) >= count;
+  if (!done)
+    fail($sformatf(
+         "block %0d: only %0d of %0d held measures ran",
+         side,
+         measures_seen(
+             side, patches, from_number
+         ),
+         count
+         ));
+endtask
+
+// Round number of the first mask frame from a round on in which a patch shows
+// an action, waiting for it for some rounds
+task automatic wait_action(input int side, input int patch, input int action, input int from_number,
+                           input int rounds, output int number);
+  longint limit;
+  limit  = cycle + rounds * RoundCycles;
+  number = first_action(side, patch, action, from_number);
+  while (number < 0 && cycle < limit) begin
+    @(negedge clk);
+    number = first_action(side, patch, action, from_number);
+  end
+endtask
+
+task automatic expect_no_action(input int side, input int number, input int patch, input int action,
+                                input string what);
+  int index;
+  index = mask_frame_of(side, number);
+  if (index >= 0 && action_in(side, index, patch) == action)
+    fail($sformatf("block %0d: %s in round %0d", side, what, number));
+endtask
+
+//--------------------------------------------------------------------------
+// GO and SPLIT-GO beside an older local request whose context is open
+//--------------------------------------------------------------------------
+
+// Fifteen of dut_a's sixteen commit entries are held, the last one by a
+// measure on context 2. In the round of that measure the test pushes another
+// measure on context 2 and then the owner's merge or split. At the next
+// phase 0 both request. Context 2 is still open, so the measure is not
+// granted and takes no entry, and the owner's request takes the last one.
+task automatic open_context_race(input bit split, input int first_id, output int open_round);
+  int held_patches [$] = '{1, 3, 4, 6, 7};
+  int held_contexts[$] = '{1, 3};
+  bit done;
+  open_round = -1;
+  hold_entries(0, first_id, 14, held_patches, held_contexts);
+  wait_measures(0, held_patches, number_at(0, cycle), 14, done);
+  if (!done) return;
+  push(0, instr_measure(2, 0, 2, first_id + 14, 2, PauliX));
+  intend(0, first_id + 14, 1'(draw(0, 2)), 0, 1'b0, 1'b0, 1, 1, 1000);
+  wait_action(0, 2, ActMeasureZ, number_at(0, cycle), 4, open_round);
+  if (open_round < 0) begin
+    fail("the measure on context 2 never ran");
+    return;
+  end
+  link_note($sformatf(
+            "context 2 measures in round %0d and stays open at the next phase 0", open_round));
+
+  // Older measure on the open context, then the owner's request
+  wait_number(0, open_round, 8);
+  push(0, instr_measure(5, 0, 2, first_id + 15, 5, PauliX));
+  intend(0, first_id + 15, 1'(draw(0, 2)), 0, 1'b0, 1'b0, 1, 1);
+  push_cross(0, split ? OpSplit : OpMergeZz, 0, 0, split ? 2 : 1, RoleOwner, 0);
+  if (number_at(0, cycle) != open_round || phase_at(0, cycle) > 55) begin
+    fail("the pushes did not complete in the round of the open context");
+    open_round = -1;
+  end
+endtask
+
+// The owner's beat leaves in the decision after the pushes, both blocks act
+// two rounds later, and the older measure waits for an entry.
+task automatic expect_race_won(input int open_round, input int kind, input int action,
+                               input string what);
+  longint beat;
+  int beat_round, start_a, start_b;
+  wait_wire(0, kind, 0, cycle_at(0, open_round, 0), 4, what, beat);
+  if (beat < 0) begin
+    link_note($sformatf(
+              "the older measure on context 2 ran in round %0d instead",
+              first_action(
+                  0, 5, ActMeasureZ, open_round
+              )
+              ));
+    return;
+  end
+  beat_round = number_at(0, beat);
+  if (beat_round != open_round + 1)
+    fail($sformatf("%s left in round %0d, expected %0d", what, beat_round, open_round + 1));
+  wait_number(0, beat_round + 3, 10);
+  start_a = first_action(0, 0, action, beat_round);
+  start_b = first_action(1, 0, action, beat_round);
+  link_note($sformatf("after %s, round %0d on dut_a and %0d on dut_b", what, start_a, start_b));
+  if (start_a != beat_round + 2 || start_b != beat_round + 2)
+    fail($sformatf("the blocks did not act two rounds after %s", what));
+  expect_no_action(0, open_round + 2, 5, ActMeasureZ, "the measure on the open context ran");
+  expect_no_action(0, open_round + 3, 5, ActMeasureZ, $sformatf(
+                   "the older measure ran with the entry that %s took", what));
+endtask
+
+task automatic link_go_late_context_test();
+  int open_round;
+  link_start();
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  open_context_race(1'b0, 40, open_round);
+  if (open_round < 0) return;
+  expect_race_won(open_round, KindGo, ActMergeZz, "GO");
+
+  // Release the entries, split and drain
+  release_held(0, 40, 15);
+  push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+  expect_commit(0, 1, 0, 20, "merge");
+  expect_commit(0, 2, 0, 20, "split");
+  expect_commit(0, 55, 0, 20, "older measure");
+  expect_link_errors(0, 0, 0, "at the end");
+  expect_link_errors(1, 0, 0, "at the end");
+  link_wrap_up();
+endtask
+
+task automatic link_split_go_late_context_test();
+  int open_round;
+  link_start();
+
+  // The merge runs and commits, and its split comes later
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  expect_commit(0, 1, 0, 20, "merge");
+  open_context_race(1'b1, 40, open_round);
+  if (open_round < 0) return;
+  expect_race_won(open_round, KindSplitGo, ActSplit, "SPLIT-GO");
+  release_held(0, 40, 15);
+  expect_commit(0, 2, 0, 20, "split");
+  expect_commit(0, 55, 0, 20, "older measure");
+  expect_link_errors(0, 0, 0, "at the end");
+  expect_link_errors(1, 0, 0, "at the end");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// HELLO at phase 0 beside a younger local request
+//--------------------------------------------------------------------------
+
+// Fifteen of dut_a's sixteen commit entries are held. dut_a's owner merge has
+// dut_b's READY latched, and a younger local measure requests at the same
+// phase 0, in which dut_a decodes dut_b's HELLO. The HELLO takes the merge's
+// request out of that decision, so the measure gets the last entry.
+task automatic link_hello_phase0_entries_test();
+  int held_patches [$] = '{1, 2, 3, 4, 6, 7};
+  int held_contexts[$] = '{1, 3};
+  int ready_round, measure_round;
+  longint ready;
+  bit done;
+  link_start();
+  hold_entries(0, 40, 15, held_patches, held_contexts);
+  wait_measures(0, held_patches, LinkStartRound, 15, done);
+  if (!done) return;
+
+  // Partner's READY, then the owner's merge and the younger measure
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  wait_wire(1, KindReady, 0, cycle, 4, "READY of dut_b", ready);
+  if (ready < 0) return;
+  ready_round = number_at(0, ready);
+  fork
+    begin
+      push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+      push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+      push(0, instr_measure(5, 0, 2, 60, 5, PauliX));
+      intend(0, 60, 1'(draw(0, 2)), 0, 1'b0, 1'b0, 1, 1);
+      if (number_at(0, cycle) != ready_round)
+        fail("the pushes did not complete in the round of the READY");
+    end
+    // HELLO on the wire in phase 63, decoded by dut_a in phase 0
+    reset_window(1, cycle_at(0, ready_round, 20), cycle_at(0, ready_round, 62));
+  join
+  wait_number(0, ready_round + 3, 10);
+  if (wire_count(0, KindGo, 0, cycle_at(0, ready_round, 0), cycle) != 0)
+    fail("dut_a sent GO although the HELLO came in its decision cycle");
+  measure_round = first_action(0, 5, ActMeasureZ, ready_round);
+  link_note($sformatf("the younger measure runs in round %0d", measure_round));
+  if (measure_round != ready_round + 2)
+    fail($sformatf(
+         "the younger measure ran in round %0d, expected %0d with the entry the merge left",
+         measure_round,
+         ready_round + 2
+         ));
+  expect_retired(0, 1, 4, "merge retired by HELLO");
+  expect_retired(0, 2, 4, "split retired by HELLO");
+  expect_link_errors(0, -1, 1, "after the HELLO");
+  release_held(0, 40, 15);
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Partner's split pushed after its pairing has split
+//--------------------------------------------------------------------------
+
+// A partner's split that heads its queue once its pairing has gone leaves
+// the queue with no effect, and the instructions behind it go on. The
+// rotation behind it must run in the round after the next phase 0.
+task automatic late_split_then_rotate(input int patch, input int tag, input int ctx, input int id,
+                                      input string what);
+  int push_round, rotate_round, splits_before;
+  splits_before = action_rounds(1, patch, ActSplit, LinkStartRound, 65535);
+  wait_phase_window(1, 8, 30);
+  push_round = number_at(1, cycle);
+  push_cross(1, OpSplit, patch, ctx, id, RolePartner, tag);
+  push(1, instr_rotate(patch));
+  wait_action(1, patch, ActRotate, push_round, 6, rotate_round);
+  link_note($sformatf(
+            "%s: pushed in round %0d, the rotation behind it runs in round %0d",
+            what,
+            push_round,
+            rotate_round
+            ));
+  if (rotate_round != push_round + 2)
+    fail($sformatf(
+         "%s: the rotation behind it ran in round %0d, expected %0d",
+         what,
+         rotate_round,
+         push_round + 2
+         ));
+  if (action_rounds(1, patch, ActSplit, LinkStartRound, 65535) != splits_before)
+    fail($sformatf("%s: patch %0d of dut_b split again", what, patch));
+endtask
+
+task automatic link_partner_split_late_test();
+  longint go;
+  int split_a, split_b, go_round, merge_a, merge_b;
+  link_start();
+
+  // M1 on tag 0, with the partner's split left out
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  expect_commit(0, 1, 0, 20, "M1");
+  expect_commit(0, 2, 0, 20, "split of M1");
+  split_a = first_action(0, 0, ActSplit, LinkStartRound);
+  split_b = first_action(1, 0, ActSplit, LinkStartRound);
+  if (split_a < 0 || split_a != split_b)
+    fail($sformatf(
+         "M1 split in round %0d on dut_a and %0d on dut_b without the partner's instruction",
+         split_a,
+         split_b
+         ));
+  late_split_then_rotate(0, 0, 0, 202, "split of M1 after its SPLIT-GO");
+
+  // M3 on tag 0, again without the partner's split
+  push_cross(0, OpMergeZz, 0, 0, 3, RoleOwner, 0);
+  push_cross(0, OpSplit, 0, 0, 4, RoleOwner, 0);
+  push_cross(1, OpMergeZz, 4, 2, 203, RolePartner, 0);
+  expect_commit(0, 3, 0, 20, "M3");
+  expect_commit(0, 4, 0, 20, "split of M3");
+
+  // M5 takes tag 0 on other patches and stays merged, then the split of M3
+  push_cross(0, OpMergeZz, 2, 1, 5, RoleOwner, 0);
+  push_cross(1, OpMergeZz, 2, 1, 205, RolePartner, 0);
+  push_cross(1, OpSplit, 2, 1, 206, RolePartner, 0);
+  wait_wire(0, KindGo, 0, cycle, 6, "GO of M5", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+  wait_number(1, go_round + 2, 10);
+  late_split_then_rotate(4, 0, 2, 204, "split of M3 while M5 holds tag 0");
+  merge_a = first_action(0, 2, ActMergeZz, go_round);
+  merge_b = first_action(1, 2, ActMergeZz, go_round);
+  if (merge_a != go_round + 2 || merge_b != go_round + 2)
+    fail($sformatf(
+         "M5 started in round %0d on dut_a and %0d on dut_b, expected %0d",
+         merge_a,
+         merge_b,
+         go_round + 2
+         ));
+
+  // M5 splits on both blocks in one round
+  push_cross(0, OpSplit, 2, 1, 6, RoleOwner, 0);
+  expect_commit(0, 5, 0, 20, "M5");
+  expect_commit(0, 6, 0, 20, "split of M5");
+  split_a = first_action(0, 2, ActSplit, go_round);
+  split_b = first_action(1, 2, ActSplit, go_round);
+  if (split_a < 0 || split_a != split_b)
+    fail($sformatf("M5 split in round %0d on dut_a and %0d on dut_b", split_a, split_b));
+  expect_link_errors(0, 0, 0, "at the end");
+  expect_link_errors(1, 0, 0, "at the end");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Partner's split pushed after a HELLO has broken its pairing
+//--------------------------------------------------------------------------
+
+task automatic link_partner_split_after_hello_test();
+  longint go, released;
+  int go_round, hello_round, split_b;
+  link_start();
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  wait_wire(0, KindGo, 0, 0, 6, "GO of the merge", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+
+  // dut_a resets in merge round 1, and dut_b decodes its HELLO in that round
+  released = cycle_at(0, go_round + 2, 26);
+  reset_window(0, cycle_at(0, go_round + 2, 20), released);
+  hello_round = number_at(1, released + 2);
+  wait_number(1, hello_round + 3, 10);
+  split_b = first_action(1, 0, ActSplit, go_round);
+  link_note($sformatf("dut_b leaves the broken merge with a split in round %0d", split_b));
+  if (split_b != hello_round + 2)
+    fail($sformatf(
+         "dut_b split the broken merge in round %0d, expected %0d", split_b, hello_round + 2));
+  expect_link_errors(1, -1, 1, "after the HELLO broke its pairing");
+  late_split_then_rotate(0, 0, 0, 202, "split of the broken merge");
+  link_restart(0, 48, 16);
+  link_wrap_up();
+endtask
+
 task automatic run_link_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1571,6 +1929,11 @@ task automatic run_link_test(input string name, output bit found);
     "link_reset_owner": link_reset_steps_test(0);
     "link_reset_partner": link_reset_steps_test(1);
     "link_reset_under_traffic": link_reset_under_traffic_test();
+    "link_go_late_context": link_go_late_context_test();
+    "link_split_go_late_context": link_split_go_late_context_test();
+    "link_hello_phase0_entries": link_hello_phase0_entries_test();
+    "link_partner_split_late": link_partner_split_late_test();
+    "link_partner_split_after_hello": link_partner_split_after_hello_test();
     default: found = 1'b0;
   endcase
 endtask
