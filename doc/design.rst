@@ -308,8 +308,8 @@ enables of phase 63.
    * - A patch released by its conditional (``cond.release_patch`` high)
      - by phase 63
    * - A patch table update that takes effect at the boundary
-     - always, but while a late mask frame is still open in phase 63 a patch
-       takes part only if both the old and the new table enable it
+     - always, because a mask frame still open in phase 63 holds the update
+       back to the next boundary
    * - A context released (``ctx_done``) or a reservation cancelled, for a
        local merge or measure
      - by phase 0

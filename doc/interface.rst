@@ -236,8 +236,11 @@ is written to a shadow copy. While the cadence is stopped a write takes effect
 at once. While it runs, a write completed in phases 1 to 62 of round ``r-1``
 takes effect at phase 0 of round ``r``. A write completed in phase 63 or phase
 0 takes effect at that boundary or at the next one, and which is free. The
-patch table waits one more round if a mask frame is still being sent at phase
-0.
+patch table waits one more round if the mask frame is still being sent in
+phase 63, that is when its last beat is accepted in phase 63 or later. The
+decisions at a boundary always use the table that takes effect there, so a
+patch whose enable changes takes part as the new table says when the table is
+applied, and as the old one says when it waits.
 
 Patches
 =======

@@ -87,7 +87,7 @@ module lsc_sched_cadence
     end else if (round_end) begin
       deadline_next = deadline;
       timeout_next = link_timeout;
-      load_patch = !frame_open;
+      load_patch = !frame_busy;
     end
   end
 
@@ -125,18 +125,21 @@ module lsc_sched_cadence
   end
 
   // Show the enables of the next cycle, which the grant ranks against in phase
-  // 63. Whether a late frame ends in this cycle depends on mask_tready, so
-  // while one is open a patch counts only if both tables enable it.
+  // 63. A frame still being sent in phase 63 holds the table back a round, so
+  // that the ranking knows which table the boundary will use. Waiting for the
+  // frame's last beat instead would put mask_tready on the ranking path.
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       enable_next[p] = patch_cfg[p].enable;
-      if (!running) begin
+      if (!running || (round_end && !frame_busy)) begin
         enable_next[p] = patch_sw[p].enable;
-      end else if (round_end) begin
-        enable_next[p] = patch_sw[p].enable && (!frame_busy || patch_cfg[p].enable);
       end
     end
   end
+
+  // The patch table follows the frame's state in phase 63, not its end
+  logic unused_frame_open;
+  assign unused_frame_open = frame_open;
 
   // Load the active patch table
   always_ff @(posedge clk) begin
