@@ -536,6 +536,84 @@ task automatic test_cross_issue_latency();
 endtask
 
 //--------------------------------------------------------------------------
+// Patch table held back by a mask frame still open in phase 63
+//--------------------------------------------------------------------------
+
+// Both blocks write the same table change as late_frame_table: patch 5
+// disabled with a rotation queued on it, and patch 6 enabled with a rotation
+// waiting since the start. dut_a's late frame ends in phase 62, so the new
+// table takes effect at the next phase 0. dut_b's ends in phase 63, so the
+// table waits a round and the decision at that phase 0 uses the old one: the
+// rotation on patch 5 runs and patch 6 starts a round later.
+localparam int HoldRound = 4;
+
+task automatic table_hold_side(input int side);
+  int release_phase, table_number, frame;
+  longint last_beat;
+  release_phase = side == 0 ? 46 : 47;
+  model[side].allow_late = 1'b1;
+  model[side].allow_lost = 1'b1;
+
+  while (cycle < index_cycle(side, HoldRound - 1, 50)) @(posedge clk);
+  stall_mask_set(side, 1'b1);
+
+  wait_round(side, HoldRound);
+  wait_phase_window(side, 8, 30);
+  push(side, instr_rotate(5));
+  set_patch(side, 5, 640, 96, 3, 1'b0);
+  set_patch(side, 6, 768, 96, 3, 1'b1);
+  if (model[side].round_index_of(cycle) != HoldRound || model[side].phase_of(cycle) > 44)
+    fail($sformatf("block %0d: the table writes ended outside phases 8 to 44", side));
+
+  // Release so that the last of the 17 beats lands in phase 62 or 63
+  while (cycle < index_cycle(side, HoldRound, release_phase) - 1) @(negedge clk);
+  @(posedge clk);
+  stall_mask_set(side, 1'b0);
+  while (cycle < index_cycle(side, HoldRound + 1, 10)) @(posedge clk);
+  table_number = model[side].round_number(HoldRound + 1);
+  frame = mask_frame_of(side, table_number);
+  last_beat = frame < 0 ? -1 : frame_end_cycle(side, frame);
+  $display("%s: block %0d: frame of round %0d ended in phase %0d", test_name, side, table_number,
+           model[side].phase_of(last_beat));
+  if (last_beat != index_cycle(side, HoldRound, release_phase + MaskBeats - 1)) begin
+    fail($sformatf("block %0d: the late frame did not end in the planned cycle", side));
+    return;
+  end
+
+  // Check which table the decision at phase 0 of round index 5 used
+  wait_round(side, HoldRound + 3);
+  wait_phase_window(side, 20, 40);
+  if (side == 0) begin
+    expect_action(side, model[side].round_number(HoldRound + 2), 5, ActOff);
+    expect_action(side, model[side].round_number(HoldRound + 2), 6, ActRotate);
+    expect_xform(side, 5, XformIdentity, "after the new table disabled it");
+  end else begin
+    expect_action(side, model[side].round_number(HoldRound + 2), 5, ActRotate);
+    expect_action(side, model[side].round_number(HoldRound + 2), 6, ActOff);
+    expect_action(side, model[side].round_number(HoldRound + 3), 5, ActOff);
+    expect_action(side, model[side].round_number(HoldRound + 3), 6, ActRotate);
+    expect_xform(side, 5, XformH, "after the old table ran its rotation");
+  end
+  expect_xform(side, 6, XformH, "after the new table enabled it");
+
+  set_patch(side, 5, 640, 96, 3, 1'b1);
+  settle(side, 30);
+endtask
+
+task automatic test_late_frame_table_hold();
+  prepare_blocks(0);
+  for (int side = 0; side < NumBlocks; side++) begin
+    set_patch(side, 6, 768, 96, 3, 1'b0);
+    push(side, instr_rotate(6));
+  end
+  run_blocks();
+  fork
+    table_hold_side(0);
+    table_hold_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
 // Dispatcher
 //--------------------------------------------------------------------------
 
@@ -548,6 +626,7 @@ task automatic run_cross_test(input string name, output bit found);
     "cross_split_late": test_cross_split_late();
     "cross_ops_mixed": test_cross_ops_mixed();
     "cross_issue_latency": test_cross_issue_latency();
+    "late_frame_table_hold": test_late_frame_table_hold();
     default: found = 1'b0;
   endcase
 endtask
