@@ -11,7 +11,8 @@
 // phase 4 of round index 5 (dut_b). On dut_a the new table takes effect at
 // the next phase 0 and the decisions there use it. On dut_b the frame is
 // still being sent at that phase 0, so the decisions there use the old table
-// and the new one takes effect a round later.
+// and the new one takes effect a round later. The swap variant requests a map
+// swap instead, which waits for the same round on dut_b.
 localparam int TableRound = 4;
 
 task automatic stall_mask_set(input int side, input bit on);
@@ -42,9 +43,10 @@ task automatic expect_xform(input int side, input int patch, input logic [3:0] e
          ));
 endtask
 
-task automatic late_table_side(input int side);
+task automatic late_table_side(input int side, input bit swap);
   int release_phase, frame, table_number, first_new;
   longint last_beat;
+  logic [31:0] data;
   release_phase = side == 0 ? 47 : 52;
   model[side].allow_late = 1'b1;
   model[side].allow_lost = 1'b1;
@@ -53,14 +55,20 @@ task automatic late_table_side(input int side);
   while (cycle < index_cycle(side, TableRound - 1, 50)) @(posedge clk);
   stall_mask_set(side, 1'b1);
 
-  // Rotation on patch 5 and the table change, both in round index 4
+  // Rotation on patch 5 and the table change, or the map swap, in round index 4
   wait_round(side, TableRound);
   wait_phase_window(side, 8, 30);
-  push(side, instr_rotate(5));
-  set_patch(side, 5, 640, 96, 3, 1'b0);
-  set_patch(side, 6, 768, 96, 3, 1'b1);
+  if (swap) begin
+    clear_map(side, seam_base(3), 32);
+    set_map(side, seam_base(3) - 64, 16, 3);
+    swap_map(side);
+  end else begin
+    push(side, instr_rotate(5));
+    set_patch(side, 5, 640, 96, 3, 1'b0);
+    set_patch(side, 6, 768, 96, 3, 1'b1);
+  end
   if (model[side].round_index_of(cycle) != TableRound || model[side].phase_of(cycle) > 45)
-    fail($sformatf("block %0d: the table writes ended outside phases 8 to 45", side));
+    fail($sformatf("block %0d: the writes ended outside phases 8 to 45", side));
 
   // Release so that the 17 beats end in the chosen cycle
   while (cycle < index_cycle(side, TableRound, release_phase) - 1) @(negedge clk);
@@ -75,6 +83,27 @@ task automatic late_table_side(input int side);
            last_beat));
   if (last_beat != index_cycle(side, TableRound, release_phase + MaskBeats - 1)) begin
     fail($sformatf("block %0d: the late frame did not end in the planned cycle", side));
+    return;
+  end
+
+  // The swap is made at phase 0 of round index 5, or a round later on dut_b
+  if (swap) begin
+    while (cycle < index_cycle(side, TableRound + 1, 20)) @(posedge clk);
+    read_reg(side, RegMapCtrl, data);
+    if (data[0] !== (side == 1))
+      fail($sformatf(
+           "block %0d: MAP_CTRL.SWAP reads %0d in round index %0d, expected %0d",
+           side,
+           data[0],
+           TableRound + 1,
+           side == 1
+           ));
+    while (cycle < index_cycle(side, TableRound + 2, 20)) @(posedge clk);
+    read_reg(side, RegMapCtrl, data);
+    if (data[0] !== 1'b0)
+      fail($sformatf(
+           "block %0d: MAP_CTRL.SWAP still pending in round index %0d", side, TableRound + 2));
+    settle(side, 30);
     return;
   end
 
@@ -103,16 +132,87 @@ task automatic late_table_side(input int side);
   settle(side, 30);
 endtask
 
-task automatic test_late_frame_table();
+task automatic test_late_frame(input bit swap);
+  prepare_blocks(0);
+  if (!swap)
+    for (int side = 0; side < NumBlocks; side++) begin
+      set_patch(side, 6, 768, 96, 3, 1'b0);
+      push(side, instr_rotate(6));
+    end
+  run_blocks();
+  fork
+    late_table_side(0, swap);
+    late_table_side(1, swap);
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// Commit in the cycle in which a rotation of its target starts
+//--------------------------------------------------------------------------
+
+// A merge and its split both put X on patch a, and two rotations of patch a
+// follow. The split's final record is held back and then accepted in phase
+// 63, so that the split commits at the phase-0 edge that grants the second
+// rotation. The commit's X is taken in the basis before that edge, where it
+// reads as Z, and the rotation acts after it, so the frame of patch a ends as
+// I with the transform back to the identity.
+task automatic commit_at_rotation_side(input int side);
+  int a, b, split_round, records;
+  longint accept;
+  logic [31:0] data;
+  a = 2 * side;
+  b = a + 1;
+  wait_action(side, a, ActSplit, model[side].round_number(0), 30, split_round);
+  if (split_round < 0) begin
+    fail($sformatf("block %0d: the split never ran", side));
+    return;
+  end
+
+  // Final record of the split accepted in phase 63 of the split round plus 2
+  accept = cycle_at(side, split_round + 2, 63);
+  while (cycle < accept - 1) @(negedge clk);
+  @(posedge clk);
+  records = record_count(side);
+  queue_record(side, correction(2, 1'b1, 1'b0, 1'b0, 1'b0, session_of[side]));
+  while (record_count(side) == records) @(posedge clk);
+  $display("%s: block %0d: split in round %0d, its final record accepted in phase %0d of round %0d",
+           test_name, side, split_round, model[side].phase_of(record_cycle(side, records)),
+           number_at(side, record_cycle(side, records)));
+  if (record_cycle(side, records) != accept)
+    fail($sformatf("block %0d: the final record was not accepted in the planned cycle", side));
+  settle(side, 30);
+  if (action_rounds(side, a, ActRotate, split_round + 1, split_round + 6) != 6)
+    fail($sformatf(
+         "block %0d: patch %0d did not rotate in rounds %0d to %0d, so the second rotation did not start at the commit",
+         side,
+         a,
+         split_round + 1,
+         split_round + 6
+         ));
+  read_reg(side, RegFrame, data);
+  if (data[a] !== 1'b0 || data[8+a] !== 1'b0)
+    fail($sformatf(
+         "block %0d: frame of patch %0d is X %0d Z %0d, expected I", side, a, data[a], data[8+a]));
+  expect_xform(side, a, XformIdentity, "after two rotations");
+endtask
+
+task automatic test_commit_at_rotation();
   prepare_blocks(0);
   for (int side = 0; side < NumBlocks; side++) begin
-    set_patch(side, 6, 768, 96, 3, 1'b0);
-    push(side, instr_rotate(6));
+    int a, b;
+    a = 2 * side;
+    b = a + 1;
+    push(side, instr_merge(OpMergeZz, a, b, side, 1, a, PauliX));
+    push(side, instr_split(a, b, side, 2, a, PauliX));
+    push(side, instr_rotate(a));
+    push(side, instr_rotate(a));
+    intend(side, 1, 1'b1, 0, 1'b0, 1'b0, 1, merge_rounds(side, a, b));
+    intend(side, 2, 1'b1, 0, 1'b0, 1'b0, 1, 1, 1000);
   end
   run_blocks();
   fork
-    late_table_side(0);
-    late_table_side(1);
+    commit_at_rotation_side(0);
+    commit_at_rotation_side(1);
   join
 endtask
 
@@ -123,7 +223,9 @@ endtask
 task automatic run_sched_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "late_frame_table": test_late_frame_table();
+    "late_frame_table": test_late_frame(1'b0);
+    "late_frame_swap": test_late_frame(1'b1);
+    "commit_at_rotation": test_commit_at_rotation();
     default: found = 1'b0;
   endcase
 endtask
