@@ -536,6 +536,177 @@ task automatic test_cross_issue_latency();
 endtask
 
 //--------------------------------------------------------------------------
+// Random operations across the boundary and on each block
+//--------------------------------------------------------------------------
+
+// dut_a owns tags 0 and 1 and dut_b tags 2 and 3, so each tag is used in one
+// direction. A pairing is pushed on both blocks in the same cycle window, so
+// the cross-instance merges of the link keep one order on both. Patches and
+// the owner's contexts are drawn over the whole block, so cross-instance and
+// local operations meet on them.
+int random_cross_pairings;
+int random_cross_open[NumLinkTags];
+int random_cross_patches[NumLinkTags][2];
+
+// Owner IDs of cross-instance operations, kept apart from the local ones
+function automatic int free_cross_id(int side, int avoid);
+  for (int tries = 0; tries < 59; tries++) begin
+    int id;
+    id = 1 + draw(side, 59);
+    if (id == avoid || model[side].otab_in_flight[id]) continue;
+    if (intents[side][id].valid && !intents[side][id].committed) continue;
+    return id;
+  end
+  return -1;
+endfunction
+
+function automatic int tag_owner(int tag);
+  return tag < 2 ? 0 : 1;
+endfunction
+
+task automatic push_random_pairing();
+  pairing_plan_t plan;
+  int tag, partner;
+  tag = draw(0, NumLinkTags);
+  if (random_cross_open[tag] >= 2) return;
+  plan.owner = tag_owner(tag);
+  partner = 1 - plan.owner;
+  if (model[plan.owner].queued_instructions() > 20 || model[partner].queued_instructions() > 20)
+    return;
+  if (model[plan.owner].pending_conditionals() > 10) return;
+  plan.tag = tag;
+  plan.kind = draw(plan.owner, 2) ? OpMergeZz : OpMergeXx;
+  plan.owner_patch = draw(plan.owner, NumPatches);
+  plan.owner_ctx = draw(plan.owner, NumContexts);
+  plan.partner_patch = draw(partner, NumPatches);
+  plan.partner_ctx = tag;
+
+  // A second pairing on a tag queues behind the first on the same patches,
+  // because the reference model lets two merges of one tag that head their
+  // queues in one decision both take the tag
+  if (random_cross_open[tag] > 0) begin
+    plan.owner_patch   = random_cross_patches[tag][0];
+    plan.partner_patch = random_cross_patches[tag][1];
+  end
+  random_cross_patches[tag] = '{plan.owner_patch, plan.partner_patch};
+  plan.merge_id = free_cross_id(plan.owner, -1);
+  plan.split_id = free_cross_id(plan.owner, plan.merge_id);
+  if (plan.merge_id < 0 || plan.split_id < 0) return;
+  plan.outcome = 1'(draw(plan.owner, 2));
+  plan.cond_patch = draw(plan.owner, NumPatches);
+  plan.cond_tag = 4 * draw(plan.owner, 60);
+  push_pairing(plan);
+  random_cross_open[tag]++;
+  random_cross_pairings++;
+  fork
+    count_pairing_done(plan.owner, plan.split_id, tag);
+  join_none
+endtask
+
+// Two pairings a tag at a time. The partner's context is the tag, so that
+// the seam monitor of the partner watches the same words for both.
+task automatic count_pairing_done(input int owner, input int split_id, input int tag);
+  repeat (2) @(posedge clk);
+  while (model[owner].otab_in_flight[split_id]) @(posedge clk);
+  random_cross_open[tag]--;
+endtask
+
+task automatic push_random_local(input int side);
+  int choice, p, q;
+  choice = draw(side, 100);
+  p = draw(side, NumPatches);
+  q = (p + 1 + draw(side, NumPatches - 1)) % NumPatches;
+  if (model[side].queued_instructions() > 20) return;
+  if (choice < 30) begin
+    int ctx, merge_id, split_id;
+    ctx = draw(side, NumContexts);
+    merge_id = free_mixed_id(side);
+    if (merge_id < 0) return;
+    intents[side][merge_id].valid = 1'b0;
+    split_id = free_mixed_id(side);
+    if (split_id < 0) return;
+    push(side, instr_merge(
+         draw(
+             side, 2
+         ) ? OpMergeZz : OpMergeXx,
+         p,
+         q,
+         ctx,
+         merge_id,
+         draw(
+             side, 2
+         ) ? p : q,
+         2'(draw(
+             side, 4))
+         ));
+    push(side, instr_split(p, q, ctx, split_id, draw(side, 2) ? p : q, 2'(draw(side, 4))));
+    intend_random(side, merge_id, merge_rounds(side, p, q));
+    intend_random(side, split_id, 1);
+  end else if (choice < 45) begin
+    int id;
+    id = free_mixed_id(side);
+    if (id < 0) return;
+    push(side, instr_measure(p, draw(side, 2), draw(side, NumContexts), id, p, 2'(draw(side, 4))));
+    intend_random(side, id, 1);
+  end else if (choice < 60) begin
+    push(side, instr_rotate(p));
+  end else if (choice < 68) begin
+    push(side, instr_idle(p, 1 + draw(side, 2)));
+  end else begin
+    int id0, id1;
+    id0 = started_id(side);
+    id1 = started_id(side);
+    if (id0 < 0 || id1 < 0 || model[side].pending_conditionals() >= 10) return;
+    if (choice < 88)
+      push(side, instr_cond_gate(p, id0, id1, draw(side, 7), 1 + draw(side, 15), draw(side, 256)));
+    else
+      push(side, instr_cond_pauli(p, id0, id1, draw(side, 7), 2'(draw(side, 4)), draw(side, 256)));
+  end
+endtask
+
+task automatic test_random_cross();
+  int rounds;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 500;
+  max_cycles = longint'(rounds + 400) * RoundCycles;
+  for (int side = 0; side < NumBlocks; side++) begin
+    configure(side, draw(side, 65536), 48, draw(side, 256));
+    for (int p = 0; p < NumPatches; p++) set_patch(side, p, 128 * p, 96, 3 + draw(side, 4), 1'b1);
+    for (int c = 0; c < NumContexts; c++) set_map(side, seam_base(c), 32, c);
+    swap_map(side);
+    set_pressure(side, 25);
+    shuffle_records[side] = 1'b1;
+    next_id[side] = draw(side, 120);
+  end
+  for (int tag = 0; tag < NumLinkTags; tag++) random_cross_open[tag] = 0;
+  run_blocks();
+  for (int k = 1; k < rounds; k++) begin
+    wait_round(0, k);
+    wait_phase_window(0, 8, 20);
+    push_random_pairing();
+    for (int side = 0; side < NumBlocks; side++) begin
+      push_random_local(side);
+      if (k % 2 == 0) drain_log(side);
+    end
+    if (k % 100 == 0)
+      $display(
+          "%s: round %0d, %0d pairings pushed, %0d and %0d commits",
+          test_name,
+          k,
+          random_cross_pairings,
+          model[0].total_commits,
+          model[1].total_commits
+      );
+  end
+  fork
+    settle(0, 300);
+    settle(1, 300);
+  join
+  $display("%s: %0d rounds, %0d pairings across the boundary, %0d and %0d commits", test_name,
+           rounds, random_cross_pairings, model[0].total_commits, model[1].total_commits);
+  if (random_cross_pairings < rounds / 30) fail("fewer pairings ran than one in thirty rounds");
+endtask
+
+//--------------------------------------------------------------------------
 // Dispatcher
 //--------------------------------------------------------------------------
 
@@ -548,6 +719,7 @@ task automatic run_cross_test(input string name, output bit found);
     "cross_split_late": test_cross_split_late();
     "cross_ops_mixed": test_cross_ops_mixed();
     "cross_issue_latency": test_cross_issue_latency();
+    "random_cross": test_random_cross();
     default: found = 1'b0;
   endcase
 endtask
