@@ -112,7 +112,8 @@ written.
      - The commit is taken at edge 1 and the first issue is valid after edge 2,
        so five of a burst meet six cycles. Six to eight cannot, because the
        port takes one issue per cycle, and the specification says so.
-     - ``issue_latency``
+     - ``issue_latency``, ``cond_back_to_back_multi``,
+       ``cross_issue_latency``
    * - 10
      - A byproduct committed in the cycle in which a rotation starts landed as
        X where Z was right, and a Pauli conditional did not record the basis of
@@ -121,7 +122,8 @@ written.
      - Updates are adjusted against the transform before the edge and applied
        together, and a rotation or S of the same cycle acts after them. A
        conditional records the transform when it arms.
-     - ``rotate_frame``, ``pauli_conds``, ``frame_s_gate``
+     - ``commit_at_rotation``, ``rotate_frame``, ``pauli_conds``,
+       ``frame_s_gate``
    * - 11
      - A seam word is erased in the third round of a merge of distance 5, and
        the merge commits as reliable although its correction was decoded
@@ -156,7 +158,7 @@ written.
      - minor
      - A frame captures its inputs when it starts, and map swaps and patch
        table updates wait while a frame is being sent.
-     - ``mask_late``
+     - ``mask_late``, ``late_frame_swap``, ``late_frame_table``
    * - 16
      - A duplicate beat passed on to the parity unit cancelled its word.
      - minor

@@ -58,9 +58,9 @@ Features and tests
    * - Counter saturation, and a write in the cycle of an event
      - ``regs_counters``
    * - Shadowed configuration taking effect at phase 0
-     - ``regs_shadow``, ``patch_table``
+     - ``regs_shadow``, ``patch_table``, ``late_frame_table``
    * - Map window layout and map swap
-     - ``regs_map_window``, ``map_swap``, ``regs_irq``
+     - ``regs_map_window``, ``map_swap``, ``regs_irq``, ``late_frame_swap``
    * - Reset: APB access as reset ends, quiet outputs, transfers offered in
        reset, one instance reset under traffic, start from a random state
      - ``reset_first_access``, ``reset_apb_held``, ``reset_outputs``,
@@ -71,11 +71,13 @@ Features and tests
      - ``merge_zz``, ``merge_xx``, ``seam_after_split``, ``grant_limits``,
        ``split_holds``, ``measure``, ``idle_counts``
    * - Mask stream, late and skipped frames
-     - ``mask_late``, every test through the model
+     - ``mask_late``, ``late_frame_table``, ``late_frame_swap``, every test
+       through the model
    * - Readout lanes: deadline, duplicates, wrong and late tags
      - ``deadline_edge``, ``readout_beats``, ``regs_irq``
-   * - Event stream, lost rounds
-     - ``lost_round``, every test through the model
+   * - Event stream, lost rounds, and a decoder stall longer than the queue
+       of 8 closed rounds
+     - ``lost_round``, ``long_stall``, every test through the model
    * - Parity and erasures in every active round
      - ``erasure_late_round``, ``deadline_edge``, ``random_rounds``
    * - Correction records, commit and session numbers
@@ -83,7 +85,7 @@ Features and tests
        ``decoder_errors``, ``session_stale_record``
    * - Pauli frame and transform, byproducts adjusted across H and S
      - ``rotate_frame``, ``pauli_conds``, ``frame_s_gate``,
-       ``pauli_after_gate``
+       ``pauli_after_gate``, ``commit_at_rotation``
    * - Feed-forward arming, issue order and commit-to-issue latency
      - ``ffwd_arm_timing``, ``arm_latency``, ``issue_latency``, ``cond_age``,
        ``two_id_conds``
@@ -141,6 +143,16 @@ merges are left to the reference model.
    * - One block reset under traffic while its neighbor holds a pending
        merge, then realigned and merging again
      - ``link_reset_under_traffic``
+   * - GO and SPLIT-GO in the same decision as an older local measure whose
+       context is still open, with one commit entry free
+     - ``link_go_late_context``, ``link_split_go_late_context``
+   * - HELLO decoded at phase 0 beside a younger local measure, with one
+       commit entry free
+     - ``link_hello_phase0_entries``
+   * - A partner's split pushed after its pairing has split, also while the
+       next pairing holds the tag, and after a HELLO has broken it, each with
+       a rotation behind it
+     - ``link_partner_split_late``, ``link_partner_split_after_hello``
 
 .. list-table:: Link cover points
    :header-rows: 1
@@ -320,7 +332,9 @@ partner's mask frames and reports and the owner's settlement, timeouts and
 outcome, and checks HELLO in the second cycle after every reset and the cycle in
 which every control beat leaves. It does not follow the cancel and break rules
 of a HELLO that finds a pairing, and it reports an error when a test reaches
-them. The stimulus draws the partner's half of every cross-instance parity and
+them. It also keeps a partner's split whose pairing has gone in its queue, and
+it lets two merges of one tag that head their queues in one decision both take
+the tag, so the random test below never queues them that way. The stimulus draws the partner's half of every cross-instance parity and
 flips some of its results, and the owner's half then realizes the chosen
 outcome, so the decoder model returns the corrections of both halves.
 
@@ -361,6 +375,16 @@ arming that the interface specification permits, and no more.
      - Pairings on tags 0 and 1 in turn, with local merges, measures,
        rotations, idles and conditionals on the other patches and contexts,
        and 25% backpressure on every stream, over 150 rounds.
+   * - ``random_cross``
+     - Seeds 1 to 3, 500 rounds each. Every round may push a pairing on a
+       random tag (dut_a owns tags 0 and 1, dut_b tags 2 and 3), ZZ or XX, on
+       random patches and owner contexts, with its split and conditionals, at
+       most two pairings a tag. Each block also pushes random local merges and
+       splits, measures, rotations, idles and conditionals over every patch
+       and context, with 25% backpressure on every output and 25% idle on
+       every lane. Everything is checked by the reference model. A run takes
+       about 3 minutes of processor time in the simulator, and ``+rounds=N``
+       sets a longer one.
    * - ``cross_issue_latency``
      - Target (a). Every patch covers 128 slots, so every lane is busy. Context
        0 merges and splits locally, contexts 1 to 3 hold long merges across
@@ -375,3 +399,30 @@ arming that the interface specification permits, and no more.
    * - ``cond_back_to_back_multi``, ``cond_back_to_back_pressure``
      - Three conditionals on each of five patches, decided together by one
        commit, without and with 50% backpressure on the issue port.
+
+Round boundary cases
+====================
+
+These tests place a mask frame, a register write or a correction record in an
+exact cycle around phase 0, where the decisions of the scheduler meet a late
+frame or a commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``late_frame_table``, ``late_frame_swap``
+     - The mask sink holds the frame of a round so that it ends in phase 63
+       on dut_a and in phase 4 of the next round on dut_b, where the frame
+       after it is skipped. Meanwhile a patch is disabled with a rotation
+       queued on it and another is enabled with a rotation waiting, or an
+       unused context is moved and a map swap requested. The decisions of the
+       next phase 0 must use the new table on dut_a and the old one on dut_b,
+       and the swap must be made a round later on dut_b.
+   * - ``commit_at_rotation``
+     - A merge and its split both put X on a patch that then rotates twice.
+       The split's final record is accepted in phase 63, so that it commits
+       at the edge that starts the second rotation. The frame must end as I
+       with the identity transform.
