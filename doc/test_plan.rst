@@ -146,6 +146,9 @@ merges are left to the reference model.
    * - GO and SPLIT-GO in the same decision as an older local measure whose
        context is still open, with one commit entry free
      - ``link_go_late_context``, ``link_split_go_late_context``
+   * - Owner's merge behind a non-Pauli conditional that holds its patch,
+       and behind a rotation, each requesting at the first phase 0 allowed
+     - ``link_go_after_hold``
    * - HELLO decoded at phase 0 beside a younger local measure, with one
        commit entry free
      - ``link_hello_phase0_entries``

@@ -1785,6 +1785,85 @@ task automatic link_hello_phase0_entries_test();
 endtask
 
 //--------------------------------------------------------------------------
+// Owner's merge behind a held patch and behind a rotation
+//--------------------------------------------------------------------------
+
+// dut_b's READY of tag 0 is latched early. On dut_a the owner's merge waits
+// first behind an S conditional that holds patch 0 until a measure commits,
+// and a second time behind a rotation of patch 0. After the release in round
+// c the merge requests at phase 0 of round c+1. Behind the rotation, whose
+// rounds are a to a+2, it requests at phase 0 of round a+1, so that it starts
+// right after the rotation.
+task automatic link_go_after_hold_test();
+  longint go, issued;
+  int go_round, release_round, rotate_round, start_a, start_b;
+  link_start();
+
+  // Held patch
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  push(0, instr_measure(1, 0, 1, 30, 1, PauliX));
+  intend(0, 30, 1'b1, 0, 1'b0, 1'b0, 1, 1);
+  push(0, instr_cond_gate(0, 30, 0, CondIf1, 3, 77));
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+  while (issues_with_tag(0, 77) == 0) @(posedge clk);
+  issued = seq_a.issue_cycle[issue_count(0)-1];
+  release_round = number_at(0, issued + 1);
+  link_note($sformatf(
+            "S issued in phase %0d of round %0d, patch 0 released",
+            phase_at(
+                0, issued
+            ),
+            number_at(
+                0, issued
+            )
+            ));
+  wait_wire(0, KindGo, 0, issued, 4, "GO behind the held patch", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+  if (go_round != release_round + 1)
+    fail($sformatf(
+         "GO behind the held patch left in round %0d, expected %0d", go_round, release_round + 1));
+  expect_commit(0, 1, 0, 20, "merge behind the held patch");
+  expect_commit(0, 2, 0, 20, "its split");
+  start_a = first_action(0, 0, ActMergeZz, go_round);
+  start_b = first_action(1, 0, ActMergeZz, go_round);
+  if (start_a != go_round + 2 || start_b != go_round + 2)
+    fail($sformatf(
+         "the merge started in round %0d on dut_a and %0d on dut_b, expected %0d",
+         start_a,
+         start_b,
+         go_round + 2
+         ));
+
+  // Rotation
+  push_cross(1, OpMergeZz, 0, 0, 203, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 204, RolePartner, 0);
+  wait_cycles(RoundCycles);
+  push(0, instr_rotate(0));
+  push_cross(0, OpMergeZz, 0, 0, 3, RoleOwner, 0);
+  push_cross(0, OpSplit, 0, 0, 4, RoleOwner, 0);
+  wait_action(0, 0, ActRotate, number_at(0, cycle), 4, rotate_round);
+  if (rotate_round < 0) begin
+    fail("the rotation of patch 0 never ran");
+    return;
+  end
+  wait_wire(0, KindGo, 0, cycle_at(0, rotate_round - 1, 0), 6, "GO behind the rotation", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+  link_note($sformatf("rotation from round %0d, GO in round %0d", rotate_round, go_round));
+  if (go_round != rotate_round + 1)
+    fail($sformatf(
+         "GO behind the rotation left in round %0d, expected %0d", go_round, rotate_round + 1));
+  expect_commit(0, 3, 0, 20, "merge behind the rotation");
+  expect_commit(0, 4, 0, 20, "its split");
+  expect_link_errors(0, 0, 0, "at the end");
+  expect_link_errors(1, 0, 0, "at the end");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
 // Partner's split pushed after its pairing has split
 //--------------------------------------------------------------------------
 
@@ -1933,6 +2012,7 @@ task automatic run_link_test(input string name, output bit found);
     "link_split_go_late_context": link_split_go_late_context_test();
     "link_hello_phase0_entries": link_hello_phase0_entries_test();
     "link_partner_split_late": link_partner_split_late_test();
+    "link_go_after_hold": link_go_after_hold_test();
     "link_partner_split_after_hello": link_partner_split_after_hello_test();
     default: found = 1'b0;
   endcase
