@@ -150,8 +150,8 @@ merges are left to the reference model.
        and behind a rotation, each requesting at the first phase 0 allowed
      - ``link_go_after_hold``
    * - HELLO decoded at phase 0 beside a younger local measure, with one
-       commit entry free
-     - ``link_hello_phase0_entries``
+       commit entry free, withdrawing an owner's merge or an owner's split
+     - ``link_hello_phase0_entries``, ``link_hello_phase0_split_entries``
    * - A partner's split pushed after its pairing has split, also while the
        next pairing holds the tag, and after a HELLO has broken it, each with
        a rotation behind it

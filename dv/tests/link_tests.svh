@@ -1863,6 +1863,62 @@ task automatic link_go_after_hold_test();
   link_wrap_up();
 endtask
 
+// The same with the owner's split of a running merge as the withdrawn
+// request. The HELLO breaks the pairing, so the split needs an entry of its
+// own at a later decision and the merge stays merged until one is free.
+task automatic link_hello_phase0_split_entries_test();
+  int held_patches [$] = '{1, 2, 3, 4, 6, 7};
+  int held_contexts[$] = '{1, 3};
+  int push_round, measure_round, split_round;
+  bit done;
+  link_start();
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  expect_commit(0, 1, 0, 20, "merge");
+  hold_entries(0, 40, 15, held_patches, held_contexts);
+  wait_measures(0, held_patches, LinkStartRound, 15, done);
+  if (!done) return;
+
+  // Owner's split and a younger measure, then HELLO decoded at phase 0
+  wait_phase_window(0, 8, 12);
+  push_round = number_at(0, cycle);
+  fork
+    begin
+      push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+      push(0, instr_measure(5, 0, 2, 60, 5, PauliX));
+      intend(0, 60, 1'(draw(0, 2)), 0, 1'b0, 1'b0, 1, 1);
+      if (number_at(0, cycle) != push_round) fail("the pushes did not complete in one round");
+    end
+    reset_window(1, cycle_at(0, push_round, 20), cycle_at(0, push_round, 62));
+  join
+  wait_number(0, push_round + 3, 10);
+  if (wire_count(0, KindSplitGo, 0, cycle_at(0, push_round, 0), cycle) != 0)
+    fail("dut_a sent SPLIT-GO although the HELLO came in its decision cycle");
+  measure_round = first_action(0, 5, ActMeasureZ, push_round);
+  link_note($sformatf("the younger measure runs in round %0d", measure_round));
+  if (measure_round != push_round + 2)
+    fail($sformatf(
+         "the younger measure ran in round %0d, expected %0d with the entry the split left",
+         measure_round,
+         push_round + 2
+         ));
+  expect_no_action(0, push_round + 2, 0, ActSplit, "the broken merge split without an entry");
+  expect_link_errors(0, -1, 1, "after the HELLO");
+
+  // Free the entries, and the broken merge splits
+  release_held(0, 40, 15);
+  wait_action(0, 0, ActSplit, push_round, 12, split_round);
+  link_note($sformatf("the broken merge splits in round %0d", split_round));
+  if (split_round < 0) fail("the broken merge never split");
+  expect_commit(0, 2, 1, 20, "split of the broken merge");
+  expect_commit(0, 60, 0, 20, "younger measure");
+  link_note($sformatf(
+            "the younger measure ran in round %0d", first_action(0, 5, ActMeasureZ, push_round)));
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
 //--------------------------------------------------------------------------
 // Partner's split pushed after its pairing has split
 //--------------------------------------------------------------------------
@@ -2011,6 +2067,7 @@ task automatic run_link_test(input string name, output bit found);
     "link_go_late_context": link_go_late_context_test();
     "link_split_go_late_context": link_split_go_late_context_test();
     "link_hello_phase0_entries": link_hello_phase0_entries_test();
+    "link_hello_phase0_split_entries": link_hello_phase0_split_entries_test();
     "link_partner_split_late": link_partner_split_late_test();
     "link_go_after_hold": link_go_after_hold_test();
     "link_partner_split_after_hello": link_partner_split_after_hello_test();
