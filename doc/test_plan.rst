@@ -149,6 +149,8 @@ merges are left to the reference model.
    * - Owner's merge behind a non-Pauli conditional that holds its patch,
        and behind a rotation, each requesting at the first phase 0 allowed
      - ``link_go_after_hold``
+   * - Two merges of one tag at the heads of their queues on both blocks
+     - ``link_tag_order``
    * - HELLO decoded at phase 0 beside a younger local measure, with one
        commit entry free, withdrawing an owner's merge or an owner's split
      - ``link_hello_phase0_entries``, ``link_hello_phase0_split_entries``
@@ -337,7 +339,8 @@ which every control beat leaves. It does not follow the cancel and break rules
 of a HELLO that finds a pairing, and it reports an error when a test reaches
 them. It also keeps a partner's split whose pairing has gone in its queue, and
 it lets two merges of one tag that head their queues in one decision both take
-the tag, so the random test below never queues them that way. The stimulus draws the partner's half of every cross-instance parity and
+the tag (``link_tag_order``), so the random test below never queues them that
+way. The stimulus draws the partner's half of every cross-instance parity and
 flips some of its results, and the owner's half then realizes the chosen
 outcome, so the decoder model returns the corrections of both halves.
 

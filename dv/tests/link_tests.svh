@@ -1920,6 +1920,42 @@ task automatic link_hello_phase0_split_entries_test();
 endtask
 
 //--------------------------------------------------------------------------
+// Two merges of one tag at the heads of their queues
+//--------------------------------------------------------------------------
+
+// M1 and M3 use tag 0 on different patches and contexts, so both head their
+// queues at once on each block. The tag carries one pairing at a time, so M3
+// pairs only after M1 has split, with a READY of the toggled epoch.
+task automatic link_tag_order_test();
+  longint go_1, go_3;
+  int split_1, start_3;
+  link_start();
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201);
+  push_pair(0, 0, 2, 1, 2, 1, 3, 203);
+  wait_wire(0, KindGo, 0, 0, 6, "GO of M1", go_1);
+  if (go_1 < 0) return;
+  wait_wire(0, KindGo, 0, go_1 + 1, 20, "GO of M3", go_3);
+  if (go_3 < 0) return;
+  expect_commit(0, 1, 0, 20, "M1");
+  expect_commit(0, 2, 0, 20, "split of M1");
+  expect_commit(0, 3, 0, 20, "M3");
+  expect_commit(0, 4, 0, 20, "split of M3");
+  if (wire_count(0, KindGo, 0, go_1 + 1, go_3 - 1) != 0)
+    fail("dut_a sent a second GO on tag 0 while M1 held it");
+  if (beat_epoch(wire_beats[0][wire_find(0, KindGo, 0, go_3)]) != 1'b1)
+    fail("the GO of M3 does not carry epoch 1");
+  split_1 = first_action(0, 0, ActSplit, LinkStartRound);
+  start_3 = first_action(0, 2, ActMergeZz, LinkStartRound);
+  link_note($sformatf("M1 splits in round %0d, M3 starts in round %0d", split_1, start_3));
+  if (split_1 < 0 || start_3 <= split_1) fail("M3 started before M1 had split");
+  expect_same_rounds(0, 0, LinkStartRound, 3, "M1");
+  expect_same_rounds(2, 2, split_1, 0, "M3");
+  expect_link_errors(0, 0, 0, "after both merges");
+  expect_link_errors(1, 0, 0, "after both merges");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
 // Partner's split pushed after its pairing has split
 //--------------------------------------------------------------------------
 
@@ -2070,6 +2106,7 @@ task automatic run_link_test(input string name, output bit found);
     "link_hello_phase0_split_entries": link_hello_phase0_split_entries_test();
     "link_partner_split_late": link_partner_split_late_test();
     "link_go_after_hold": link_go_after_hold_test();
+    "link_tag_order": link_tag_order_test();
     "link_partner_split_after_hello": link_partner_split_after_hello_test();
     default: found = 1'b0;
   endcase
