@@ -1785,6 +1785,177 @@ task automatic link_hello_phase0_entries_test();
 endtask
 
 //--------------------------------------------------------------------------
+// Owner's merge behind a held patch and behind a rotation
+//--------------------------------------------------------------------------
+
+// dut_b's READY of tag 0 is latched early. On dut_a the owner's merge waits
+// first behind an S conditional that holds patch 0 until a measure commits,
+// and a second time behind a rotation of patch 0. After the release in round
+// c the merge requests at phase 0 of round c+1. Behind the rotation, whose
+// rounds are a to a+2, it requests at phase 0 of round a+1, so that it starts
+// right after the rotation.
+task automatic link_go_after_hold_test();
+  longint go, issued;
+  int go_round, release_round, rotate_round, start_a, start_b;
+  link_start();
+
+  // Held patch
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  push(0, instr_measure(1, 0, 1, 30, 1, PauliX));
+  intend(0, 30, 1'b1, 0, 1'b0, 1'b0, 1, 1);
+  push(0, instr_cond_gate(0, 30, 0, CondIf1, 3, 77));
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+  while (issues_with_tag(0, 77) == 0) @(posedge clk);
+  issued = seq_a.issue_cycle[issue_count(0)-1];
+  release_round = number_at(0, issued + 1);
+  link_note($sformatf(
+            "S issued in phase %0d of round %0d, patch 0 released",
+            phase_at(
+                0, issued
+            ),
+            number_at(
+                0, issued
+            )
+            ));
+  wait_wire(0, KindGo, 0, issued, 4, "GO behind the held patch", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+  if (go_round != release_round + 1)
+    fail($sformatf(
+         "GO behind the held patch left in round %0d, expected %0d", go_round, release_round + 1));
+  expect_commit(0, 1, 0, 20, "merge behind the held patch");
+  expect_commit(0, 2, 0, 20, "its split");
+  start_a = first_action(0, 0, ActMergeZz, go_round);
+  start_b = first_action(1, 0, ActMergeZz, go_round);
+  if (start_a != go_round + 2 || start_b != go_round + 2)
+    fail($sformatf(
+         "the merge started in round %0d on dut_a and %0d on dut_b, expected %0d",
+         start_a,
+         start_b,
+         go_round + 2
+         ));
+
+  // Rotation
+  push_cross(1, OpMergeZz, 0, 0, 203, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 204, RolePartner, 0);
+  wait_cycles(RoundCycles);
+  push(0, instr_rotate(0));
+  push_cross(0, OpMergeZz, 0, 0, 3, RoleOwner, 0);
+  push_cross(0, OpSplit, 0, 0, 4, RoleOwner, 0);
+  wait_action(0, 0, ActRotate, number_at(0, cycle), 4, rotate_round);
+  if (rotate_round < 0) begin
+    fail("the rotation of patch 0 never ran");
+    return;
+  end
+  wait_wire(0, KindGo, 0, cycle_at(0, rotate_round - 1, 0), 6, "GO behind the rotation", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+  link_note($sformatf("rotation from round %0d, GO in round %0d", rotate_round, go_round));
+  if (go_round != rotate_round + 1)
+    fail($sformatf(
+         "GO behind the rotation left in round %0d, expected %0d", go_round, rotate_round + 1));
+  expect_commit(0, 3, 0, 20, "merge behind the rotation");
+  expect_commit(0, 4, 0, 20, "its split");
+  expect_link_errors(0, 0, 0, "at the end");
+  expect_link_errors(1, 0, 0, "at the end");
+  link_wrap_up();
+endtask
+
+// The same with the owner's split of a running merge as the withdrawn
+// request. The HELLO breaks the pairing, so the split needs an entry of its
+// own at a later decision and the merge stays merged until one is free.
+task automatic link_hello_phase0_split_entries_test();
+  int held_patches [$] = '{1, 2, 3, 4, 6, 7};
+  int held_contexts[$] = '{1, 3};
+  int push_round, measure_round, split_round;
+  bit done;
+  link_start();
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  expect_commit(0, 1, 0, 20, "merge");
+  hold_entries(0, 40, 15, held_patches, held_contexts);
+  wait_measures(0, held_patches, LinkStartRound, 15, done);
+  if (!done) return;
+
+  // Owner's split and a younger measure, then HELLO decoded at phase 0
+  wait_phase_window(0, 8, 12);
+  push_round = number_at(0, cycle);
+  fork
+    begin
+      push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+      push(0, instr_measure(5, 0, 2, 60, 5, PauliX));
+      intend(0, 60, 1'(draw(0, 2)), 0, 1'b0, 1'b0, 1, 1);
+      if (number_at(0, cycle) != push_round) fail("the pushes did not complete in one round");
+    end
+    reset_window(1, cycle_at(0, push_round, 20), cycle_at(0, push_round, 62));
+  join
+  wait_number(0, push_round + 3, 10);
+  if (wire_count(0, KindSplitGo, 0, cycle_at(0, push_round, 0), cycle) != 0)
+    fail("dut_a sent SPLIT-GO although the HELLO came in its decision cycle");
+  measure_round = first_action(0, 5, ActMeasureZ, push_round);
+  link_note($sformatf("the younger measure runs in round %0d", measure_round));
+  if (measure_round != push_round + 2)
+    fail($sformatf(
+         "the younger measure ran in round %0d, expected %0d with the entry the split left",
+         measure_round,
+         push_round + 2
+         ));
+  expect_no_action(0, push_round + 2, 0, ActSplit, "the broken merge split without an entry");
+  expect_link_errors(0, -1, 1, "after the HELLO");
+
+  // Free the entries, and the broken merge splits
+  release_held(0, 40, 15);
+  wait_action(0, 0, ActSplit, push_round, 12, split_round);
+  link_note($sformatf("the broken merge splits in round %0d", split_round));
+  if (split_round < 0) fail("the broken merge never split");
+  expect_commit(0, 2, 1, 20, "split of the broken merge");
+  expect_commit(0, 60, 0, 20, "younger measure");
+  link_note($sformatf(
+            "the younger measure ran in round %0d", first_action(0, 5, ActMeasureZ, push_round)));
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Two merges of one tag at the heads of their queues
+//--------------------------------------------------------------------------
+
+// M1 and M3 use tag 0 on different patches and contexts, so both head their
+// queues at once on each block. The tag carries one pairing at a time, so M3
+// pairs only after M1 has split, with a READY of the toggled epoch.
+task automatic link_tag_order_test();
+  longint go_1, go_3;
+  int split_1, start_3;
+  link_start();
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201);
+  push_pair(0, 0, 2, 1, 2, 1, 3, 203);
+  wait_wire(0, KindGo, 0, 0, 6, "GO of M1", go_1);
+  if (go_1 < 0) return;
+  wait_wire(0, KindGo, 0, go_1 + 1, 20, "GO of M3", go_3);
+  if (go_3 < 0) return;
+  expect_commit(0, 1, 0, 20, "M1");
+  expect_commit(0, 2, 0, 20, "split of M1");
+  expect_commit(0, 3, 0, 20, "M3");
+  expect_commit(0, 4, 0, 20, "split of M3");
+  if (wire_count(0, KindGo, 0, go_1 + 1, go_3 - 1) != 0)
+    fail("dut_a sent a second GO on tag 0 while M1 held it");
+  if (beat_epoch(wire_beats[0][wire_find(0, KindGo, 0, go_3)]) != 1'b1)
+    fail("the GO of M3 does not carry epoch 1");
+  split_1 = first_action(0, 0, ActSplit, LinkStartRound);
+  start_3 = first_action(0, 2, ActMergeZz, LinkStartRound);
+  link_note($sformatf("M1 splits in round %0d, M3 starts in round %0d", split_1, start_3));
+  if (split_1 < 0 || start_3 <= split_1) fail("M3 started before M1 had split");
+  expect_same_rounds(0, 0, LinkStartRound, 3, "M1");
+  expect_same_rounds(2, 2, split_1, 0, "M3");
+  expect_link_errors(0, 0, 0, "after both merges");
+  expect_link_errors(1, 0, 0, "after both merges");
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
 // Partner's split pushed after its pairing has split
 //--------------------------------------------------------------------------
 
@@ -1932,7 +2103,10 @@ task automatic run_link_test(input string name, output bit found);
     "link_go_late_context": link_go_late_context_test();
     "link_split_go_late_context": link_split_go_late_context_test();
     "link_hello_phase0_entries": link_hello_phase0_entries_test();
+    "link_hello_phase0_split_entries": link_hello_phase0_split_entries_test();
     "link_partner_split_late": link_partner_split_late_test();
+    "link_go_after_hold": link_go_after_hold_test();
+    "link_tag_order": link_tag_order_test();
     "link_partner_split_after_hello": link_partner_split_after_hello_test();
     default: found = 1'b0;
   endcase
