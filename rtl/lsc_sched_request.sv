@@ -157,10 +157,12 @@ module lsc_sched_request
             head[p].instr.opcode, head[p].instr.role
         ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RolePartner && in_order &&
             free[p];
+        // A held round whose conditional has released the patch is idle, so
+        // it counts as free here like any other round without an operation
         kind_go[p] <= head_here && is_cross(
             head[p].instr.opcode, head[p].instr.role
         ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RoleOwner && in_order &&
-            ready_latched[k] && ends_soon[p];
+            ready_latched[k] && (free[p] || ends_soon[p]);
         kind_split_go[p] <= owner_split && !pair[k].broken && !link_hello && near_end[p];
         // A broken owner leaves its merge at the next decision, in any merge
         // round. A HELLO of this cycle counts as a break already.
