@@ -116,6 +116,7 @@ module lsc_parity_checker
   logic        p_merge_over[NumCtx];
   int unsigned o_opened    [NumCtx];
   int unsigned o_settled   [NumCtx];
+  int unsigned o_ends      [NumCtx];
   logic        o_due_valid [NumCtx] [MaxRounds];
   int unsigned o_due       [NumCtx] [MaxRounds];
   logic        owner_round [NumCtx];
@@ -152,6 +153,7 @@ module lsc_parity_checker
           p_merge_over[c] <= 1'b0;
           o_opened[c] <= 0;
           o_settled[c] <= 0;
+          o_ends[c] <= 0;
           for (int k = 0; k < MaxRounds; k++) begin
             o_due_valid[c][k] <= 1'b0;
           end
@@ -180,6 +182,9 @@ module lsc_parity_checker
           end
           if (settle[c]) begin
             o_settled[c] <= o_settled[c] + 1;
+          end
+          if (end_valid[c] && x_owner[c]) begin
+            o_ends[c] <= o_ends[c] + 1;
           end
           // A round never times out before an older one, so its due cycle is
           // at least that of the round before it.
@@ -222,6 +227,12 @@ module lsc_parity_checker
     a_owner_settle_once :
     assert property (@(posedge clk) disable iff (!rst_n)
         settle[c] |-> x_busy[c] && x_owner[c] && (o_settled[c] < o_opened[c]));
+
+    // The merge's active rounds end before the split's, also when a HELLO
+    // splits the merge ahead of its planned last round
+    a_owner_merge_ends_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_done[c] && x_busy[c] && x_owner[c] |-> o_ends[c] == 1 && end_valid[c]);
 
     a_owner_settle_by_timeout :
     assert property (@(posedge clk) disable iff (!rst_n)
