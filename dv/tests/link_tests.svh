@@ -2079,6 +2079,40 @@ task automatic link_partner_split_after_hello_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// HELLO decoded in phase 63 of a merge round
+//--------------------------------------------------------------------------
+
+// B partners a merge of length 3 and resets in its first merge round, so
+// that A decodes B's HELLO in phase 63. A HELLO of phase 63 withdraws the
+// other requests of its link from the next decision, but A's split of the
+// broken merge is decided there: A merges in the first two merge rounds and
+// splits in the third.
+task automatic link_hello_at_phase63_split_test();
+  longint go, released;
+  int go_round;
+  link_start();
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201);
+  wait_wire(0, KindGo, 0, 0, 4, "GO of dut_a", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+
+  // HELLO on the wire in phase 62 of merge round 1, decoded in phase 63
+  released = cycle_at(0, go_round + 2, 61);
+  reset_window(1, cycle_at(0, go_round + 2, 20), released);
+  wait_cycles(4);
+  expect_hello(1, released);
+
+  expect_commit(0, 1, 1, 20, "broken merge");
+  expect_commit(0, 2, 1, 20, "split of the broken merge");
+  expect_action(0, go_round + 2, 0, ActMergeZz);
+  expect_action(0, go_round + 3, 0, ActMergeZz);
+  expect_action(0, go_round + 4, 0, ActSplit);
+  expect_link_errors(0, -1, 1, "after the HELLO broke the merge");
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
 task automatic run_link_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2108,6 +2142,7 @@ task automatic run_link_test(input string name, output bit found);
     "link_go_after_hold": link_go_after_hold_test();
     "link_tag_order": link_tag_order_test();
     "link_partner_split_after_hello": link_partner_split_after_hello_test();
+    "link_hello_at_phase63_split": link_hello_at_phase63_split_test();
     default: found = 1'b0;
   endcase
 endtask
