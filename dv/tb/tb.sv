@@ -290,10 +290,6 @@ module tb;
   // Deadline in force in each block, for the link monitors
   int deadline_in_force[NumBlocks];
 
-  always @(negedge clk)
-    for (int side = 0; side < NumBlocks; side++)
-      deadline_in_force[side] = model[side] != null ? model[side].deadline_active : 48;
-
   // Link protocol monitors between the blocks and at both outer ends
   lsc_link_monitor link_monitor_ab (
       .clk          (clk),
@@ -383,10 +379,16 @@ module tb;
     return sample;
   endfunction
 
-  // Feed the models every edge
+  // Feed the models every edge. The deadline copy lags by one cycle, so that
+  // the monitors read it in the same way whatever the order of the processes.
+  // It is updated here rather than in a process of its own, which would shift
+  // the random seeds of the test processes.
   always @(posedge clk) begin
     for (int side = 0; side < NumBlocks; side++)
-    if (model[side] != null) model[side].step(sample_of(side), cycle);
+    if (model[side] != null) begin
+      model[side].step(sample_of(side), cycle);
+      deadline_in_force[side] <= model[side].deadline_active;
+    end
   end
 
   //--------------------------------------------------------------------------
