@@ -574,9 +574,10 @@ every phase 0, and the merge's active rounds end no later than the round
 decided at the first of them, so that its ID can commit. A HELLO decoded in
 phase 62 or 63 withdraws the other cross-instance requests of its link from the
 phase-0 decision that follows, and one decoded in the phase-0 cycle withdraws
-all of them. A withdrawn request takes no commit entry, and the younger
+all of them. A withdrawn request takes no commit entry, and the younger local
 requests of that decision are given the free entries as if it had not been
-raised.
+raised. A younger cross-instance request on the other link still counts a
+request that a HELLO withdraws in the phase-0 cycle as taking an entry.
 
 Every cross-instance merge on that link that is queued at the HELLO, and every
 cross-instance split whose pairing is gone, leaves the queue once it heads it

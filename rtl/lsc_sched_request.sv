@@ -75,7 +75,6 @@ module lsc_sched_request
 
   // Older entry counts for each set of links withdrawn by a HELLO at phase 0
   count_t                  older_sure_by[NumPatches] [NumWithdraw];
-  count_t                  older_all_by [NumPatches] [NumWithdraw];
 
   // Decode the heads
   always_comb begin
@@ -227,8 +226,8 @@ module lsc_sched_request
       for (int i = 0; i < NumPatches; i++) begin
         for (int m = 0; m < NumWithdraw; m++) begin
           older_sure_by[i][m] <= '0;
-          older_all_by[i][m]  <= '0;
         end
+        older_all[i]  <= '0;
         older_late[i] <= '0;
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -239,37 +238,36 @@ module lsc_sched_request
       sure <= sure_next;
       late <= late_next;
       for (int i = 0; i < NumPatches; i++) begin
-        logic [NumCtx-1:0] late_ctx;
-        late_ctx = '0;
+        logic   [NumCtx-1:0] late_ctx;
+        count_t              all_count;
+        late_ctx  = '0;
+        all_count = '0;
         for (int j = 0; j < NumPatches; j++) begin
-          if (j != i && older[j][i] && cand_late[j]) begin
-            late_ctx[instr[j].ctx] = 1'b1;
+          if (j != i && older[j][i]) begin
+            if (cand_late[j]) begin
+              late_ctx[instr[j].ctx] = 1'b1;
+            end
+            if (cand_sure[j] || cand_late[j]) begin
+              all_count += 1'b1;
+            end
           end
         end
         older_late[i] <= late_ctx;
+        older_all[i]  <= all_count;
 
         // Count once for every set of links that a HELLO may withdraw
         for (int m = 0; m < NumWithdraw; m++) begin
           count_t sure_count;
-          count_t all_count;
           logic [NumLinks-1:0] withdraw;
           withdraw   = NumLinks'(m);
           sure_count = '0;
-          all_count  = '0;
           for (int j = 0; j < NumPatches; j++) begin
-            logic withdrawn;
-            withdrawn = linked[j] && withdraw[instr[j].link_west];
-            if (j != i && older[j][i] && !withdrawn) begin
-              if (cand_sure[j]) begin
-                sure_count += 1'b1;
-              end
-              if (cand_sure[j] || cand_late[j]) begin
-                all_count += 1'b1;
-              end
+            if (j != i && older[j][i] && cand_sure[j] &&
+                !(linked[j] && withdraw[instr[j].link_west])) begin
+              sure_count += 1'b1;
             end
           end
           older_sure_by[i][m] <= sure_count;
-          older_all_by[i][m]  <= all_count;
         end
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -285,11 +283,12 @@ module lsc_sched_request
   end
 
   // Leave out the requests of a link whose HELLO comes in the phase-0 cycle,
-  // because the grant step withdraws them
+  // because the grant step withdraws them. The count of a cross-instance
+  // request keeps them, because the HELLO strobe is already late on the way
+  // from the grant to the link endpoint.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       older_sure[i] = older_sure_by[i][hello];
-      older_all[i]  = older_all_by[i][hello];
     end
   end
 
