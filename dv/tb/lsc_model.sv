@@ -1,18 +1,8 @@
-// Reference model and scoreboards of one block
-//
-//   new(string name)
-//   step(input port_sample_t sample, input longint cycle)   once per clock edge
-//   plan_of(input longint round_index, output round_plan_t plan)
-//   round_index_of(input longint cycle), phase_of(input longint cycle)
-//   report_summary()
-//
-// The model watches every port of its block, including APB, and predicts the
-// mask frames, event frames, commits, outcome table, log, frame, transform,
-// issue beats, counters and interrupt causes. Rounds are counted from 0 at
-// START_ROUND so that the 16-bit round number may wrap.
+// Reference model of one block
 
 package lsc_model_pkg;
   import lsc_tb_pkg::*;
+  import lsc_link_pkg::*;
 
   typedef struct {
     logic rst_n;
@@ -64,6 +54,11 @@ package lsc_model_pkg;
 
   localparam longint Never = 64'sh3FFF_FFFF_FFFF_FFFF;
   localparam int EventQueueDepth = 8;
+  localparam int LinkEventsPerCycle = 4;
+
+  // Cycles after a retire in which the outcome table and the log are not
+  // compared, because the order and cycle of retires are free
+  localparam int RetireSlack = 24;
 
   // Patch operation kinds
   localparam int KindNone = 0;
@@ -97,6 +92,7 @@ package lsc_model_pkg;
     int split_id;
     int reports_taken;
     bit settled[17];
+    bit broken;
   } pairing_t;
 
   typedef struct {
@@ -129,6 +125,7 @@ package lsc_model_pkg;
     int count;
     longint push_cycle;
     longint eligible_round;
+    bit marked;
   } instr_t;
 
   typedef struct {
@@ -243,6 +240,7 @@ package lsc_model_pkg;
     bit outcome;
     bit unreliable;
     int round;
+    bit round_known;
     longint commit_cycle;
     bit exact;
   } log_entry_t;
@@ -318,7 +316,6 @@ package lsc_model_pkg;
     int refuse_reason;
     longint refuse_changed;
     bit log_overflow;
-    bit link_count_loose;
 
     // Links
     longint hello_cycle;
@@ -326,11 +323,19 @@ package lsc_model_pkg;
     bit ready_valid[NumLinks][NumLinkTags];
     int ready_distance[NumLinks][NumLinkTags];
     longint ready_cycle[NumLinks][NumLinkTags];
-    bit last_epoch_valid[NumLinks][NumLinkTags];
     bit last_epoch[NumLinks][NumLinkTags];
     pairing_t pairings[NumLinks][NumLinkTags];
     control_expect_t control_expect[NumLinks][$];
     report_expect_t report_expect[NumLinks][NumLinkTags][$];
+    longint hello_decoded[NumLinks];
+    longint tolerate_until[NumLinks];
+    control_expect_t control_tolerated[NumLinks][$];
+    report_expect_t report_tolerated[NumLinks][NumLinkTags][$];
+    int link_err_slack;
+    longint link_event_cycle;
+    int link_events_in_cycle;
+    int retire_ids[$];
+    int marked_left;
     bit rx_held_valid[NumLinks];
     logic [31:0] rx_held_data[NumLinks];
     int link_beats_seen[NumLinks];
@@ -446,6 +451,8 @@ package lsc_model_pkg;
       $display("NOTE %s round %0d phase %0d: %s", name, round_number(round_index), phase, message);
     endfunction
 
+    // Rounds are counted from 0 at START_ROUND, so that the 16-bit round
+    // number may wrap
     function int round_number(longint index);
       return int'((longint'(start_round) + index) & 64'hFFFF);
     endfunction
@@ -543,15 +550,23 @@ package lsc_model_pkg;
       refuse_reason = 0;
       refuse_changed = cycle;
       log_overflow = 1'b0;
-      link_count_loose = 1'b0;
+      link_err_slack = 0;
+      link_event_cycle = -1;
+      link_events_in_cycle = 0;
+      retire_ids.delete();
+      marked_left = 0;
       hello_cycle = Never;
       for (int l = 0; l < NumLinks; l++) begin
         clear_link(l);
         control_expect[l].delete();
-        rx_held_valid[l] = 1'b0;
+        control_tolerated[l].delete();
+        hello_decoded[l]  = Never;
+        tolerate_until[l] = -1;
+        rx_held_valid[l]  = 1'b0;
         for (int t = 0; t < NumLinkTags; t++) begin
           pairings[l][t] = idle_pairing();
           report_expect[l][t].delete();
+          report_tolerated[l][t].delete();
         end
       end
       issue_idle_cycle = cycle;
@@ -657,6 +672,7 @@ package lsc_model_pkg;
 
       // Updates at the end of the cycle
       run_commit_jobs();
+      retire_one();
       step_conditionals();
       apb_write(sample);
       for (int l = 0; l < NumLinks; l++) if (rx_held_valid[l]) receive(l, rx_held_data[l]);
@@ -703,6 +719,7 @@ package lsc_model_pkg;
       pairing.split_id = -1;
       pairing.reports_taken = 0;
       foreach (pairing.settled[i]) pairing.settled[i] = 1'b0;
+      pairing.broken = 1'b0;
       return pairing;
     endfunction
 
@@ -712,7 +729,6 @@ package lsc_model_pkg;
         ready_valid[l][t] = 1'b0;
         ready_distance[l][t] = 0;
         ready_cycle[l][t] = Never;
-        last_epoch_valid[l][t] = 1'b0;
         last_epoch[l][t] = 1'b0;
       end
     endfunction
@@ -730,9 +746,20 @@ package lsc_model_pkg;
       return round_start(index + 1) + deadline_active + 3;
     endfunction
 
-    function void link_error(int l, string why);
-      trace($sformatf("link error on the %s link: %s", link_name(l), why));
-      count(CntLinkErr);
+    // Count an event that raises the link cause, at most four in a cycle. An
+    // event that may count once or several times widens the range that a
+    // read accepts by its extra counts.
+    function void link_event(int l, string why, int extra = 0);
+      trace($sformatf("link cause on the %s link: %s", link_name(l), why));
+      if (link_event_cycle != cycle) begin
+        link_event_cycle = cycle;
+        link_events_in_cycle = 0;
+      end
+      if (link_events_in_cycle < LinkEventsPerCycle) begin
+        link_events_in_cycle++;
+        count(CntLinkErr);
+      end
+      link_err_slack += extra;
       raise(IrqLink);
     endfunction
 
@@ -740,7 +767,7 @@ package lsc_model_pkg;
     function void send_control(int l, int kind, int tag, bit epoch, int value);
       control_expect_t expected;
       int at;
-      expected.beat = link_control(kind, tag, epoch, value);
+      expected.beat = control_beat(kind, tag, epoch, value);
       expected.queued = cycle;
       at = control_expect[l].size();
       while (at > 0 && control_expect[l][at-1].queued == cycle
@@ -753,8 +780,12 @@ package lsc_model_pkg;
     // Transmit side: HELLO after reset, then only the beats that are due
     function void observe_link_tx(input port_sample_t sample);
       for (int l = 0; l < NumLinks; l++) begin
+        if (cycle > tolerate_until[l]) begin
+          control_tolerated[l].delete();
+          for (int t = 0; t < NumLinkTags; t++) report_tolerated[l][t].delete();
+        end
         if (cycle == hello_cycle) begin
-          if (sample.link_tx_valid[l] !== 1'b1 || sample.link_tx_data[l] !== HelloBeat)
+          if (sample.link_tx_valid[l] !== 1'b1 || sample.link_tx_data[l] !== hello_beat())
             report($sformatf(
                    "%s link sends valid %b data %08h in the second cycle after reset, expected HELLO %08h",
                    link_name(
@@ -762,7 +793,7 @@ package lsc_model_pkg;
                    ),
                    sample.link_tx_valid[l],
                    sample.link_tx_data[l],
-                   HelloBeat
+                   hello_beat()
                    ));
         end else if (sample.link_tx_valid[l] === 1'b1) begin
           link_beats_seen[l]++;
@@ -822,7 +853,14 @@ package lsc_model_pkg;
       end
     endfunction
 
+    // A beat that was already in the transmit register at a HELLO may still
+    // go out, ahead of the beats queued since
     function void check_control_tx(int l, logic [31:0] beat);
+      if (control_tolerated[l].size() > 0 && control_tolerated[l][0].beat == beat) begin
+        trace($sformatf("%s link control beat %08h sent across a HELLO", link_name(l), beat));
+        void'(control_tolerated[l].pop_front());
+        return;
+      end
       if (control_expect[l].size() == 0 || control_expect[l][0].queued >= cycle
           || control_expect[l][0].beat != beat) begin
         report($sformatf(
@@ -863,6 +901,11 @@ package lsc_model_pkg;
         report_expect_t expected;
         field = beat[6*t+:6];
         if (!field[0]) continue;
+        if (report_tolerated[l][t].size() > 0) begin
+          expected = report_tolerated[l][t].pop_front();
+          check_report(l, t, expected, field);
+          continue;
+        end
         if (report_expect[l][t].size() == 0) begin
           report($sformatf(
                  "%s link report beat %08h carries a report of tag %0d, none is due",
@@ -906,7 +949,7 @@ package lsc_model_pkg;
                ));
       erased = cycle >= close_cycle_of(m) + 2 && (rounds[m].erased & words) != 0;
       parity = ^(rounds[m].data & rounds[m].context_mask[expected.ctx]);
-      want = link_report(
+      want = report_field(
           expected.epoch,
           expected.split,
           expected.partial,
@@ -955,16 +998,21 @@ package lsc_model_pkg;
       // from the end of reset are dropped, except HELLO.
       quiet = hello_cycle == Never || cycle <= hello_cycle + 15;
       if ($isunknown(beat)) begin
-        link_error(l, "unknown bits");
+        link_event(l, "beat with unknown bits");
         return;
       end
       if (!beat[31]) begin
+        int unexpected;
         if (beat[30:24] != 0) begin
-          link_error(l, "report beat with bits 30:24 set");
+          link_event(l, "report beat with bits 30:24 set");
           return;
         end
         if (quiet) return;
-        for (int t = 0; t < NumLinkTags; t++) if (beat[6*t]) owner_report(l, t, beat[6*t+:6]);
+        unexpected = 0;
+        for (int t = 0; t < NumLinkTags; t++)
+        if (beat[6*t] && !owner_report(l, t, beat[6*t+:6])) unexpected++;
+        // A beat with several unexpected fields may count once or per field
+        if (unexpected > 0) link_event(l, "unexpected report", unexpected - 1);
         return;
       end
 
@@ -972,26 +1020,26 @@ package lsc_model_pkg;
       tag   = int'(beat[27:26]);
       epoch = beat[25];
       value = int'(beat[3:0]);
-      if (beat[24:4] != 0 || kind > LinkHello || (kind == LinkHello && beat[27:0] != 0)
-          || (kind == LinkSplitGo && value != 0)) begin
-        link_error(l, $sformatf("malformed control beat %08h", beat));
+      if (beat[24:4] != 0 || kind > KindHello || (kind == KindHello && beat[27:0] != 0)
+          || (kind == KindSplitGo && value != 0)) begin
+        link_event(l, $sformatf("malformed control beat %08h", beat));
         return;
       end
-      if (quiet && kind != LinkHello) return;
+      if (quiet && kind != KindHello) return;
       case (kind)
-        LinkReady: begin
+        KindReady: begin
           if (pairings[l][tag].role == RolePartner && pairings[l][tag].step != PairIdle)
-            link_error(l, "READY while partnering on the tag");
+            link_event(l, "READY while partnering on the tag");
           else if (epoch == link_epoch[l][tag]) begin
             if (!ready_valid[l][tag]) ready_cycle[l][tag] = cycle;
             ready_valid[l][tag] = 1'b1;
             ready_distance[l][tag] = value;
           end
         end
-        LinkGo: begin
+        KindGo: begin
           if (pairings[l][tag].role != RolePartner || pairings[l][tag].step != PairHeld
               || epoch != link_epoch[l][tag])
-            link_error(l, "GO with no held partner");
+            link_event(l, "GO with no held partner");
           else begin
             pairings[l][tag].step   = PairGoDecoded;
             pairings[l][tag].epoch  = epoch;
@@ -1000,61 +1048,155 @@ package lsc_model_pkg;
             trace($sformatf("GO of tag %0d decoded, merge length %0d", tag, value));
           end
         end
-        LinkSplitGo: begin
+        KindSplitGo: begin
           if (pairings[l][tag].role != RolePartner || pairings[l][tag].step != PairStarted
-              || epoch != pairings[l][tag].epoch)
-            link_error(l, "SPLIT-GO with no started partner merge");
+              || pairings[l][tag].broken || epoch != pairings[l][tag].epoch)
+            link_event(l, "SPLIT-GO with no started partner merge");
           else pairings[l][tag].step = PairSplitGo;
         end
         default: take_hello(l);
       endcase
     endfunction
 
+    // Clear the link, cancel the pairings whose merge has not started, break
+    // the others and mark the queued instructions of the link
     function void take_hello(int l);
-      bit busy;
-      busy = 1'b0;
-      for (int t = 0; t < NumLinkTags; t++) if (pairings[l][t].step != PairIdle) busy = 1'b1;
-      clear_link(l);
-      control_expect[l].delete();
+      bit touched;
+      int keep_split[NumLinkTags];
+      touched = 1'b0;
       trace($sformatf("HELLO on the %s link", link_name(l)));
-      // The cancel and break rules are not modelled, so a test that reaches
-      // them fails here rather than pass unchecked
-      if (busy)
-        report(
-            $sformatf(
-            "HELLO on the %s link during a pairing, which the model does not follow", link_name(l)
-            ));
+      clear_link(l);
+      hello_decoded[l] = cycle;
+      tolerate_until[l] = cycle + 2;
+      control_tolerated[l] = control_expect[l];
+      control_expect[l].delete();
+
+      for (int t = 0; t < NumLinkTags; t++) begin
+        keep_split[t] = -1;
+        if (pairings[l][t].step == PairIdle) continue;
+        touched = 1'b1;
+        if (pairings[l][t].role == RolePartner) begin
+          if (pairings[l][t].step < PairStarted) cancel_partner(l, t);
+          else break_partner(l, t);
+        end else if (pairings[l][t].step == PairGoSent) cancel_owner(l, t);
+        else begin
+          trace($sformatf("owner pairing of tag %0d broken", t));
+          pairings[l][t].broken = 1'b1;
+          if (pairings[l][t].step == PairStarted) keep_split[t] = oldest_split(l, t);
+        end
+      end
+
+      // Mark the queued instructions of the link, except the split of a
+      // broken owner merge, which still runs
+      foreach (instrs[s]) begin
+        if (instrs[s].role == RoleLocal || instrs[s].link != l || instrs[s].marked) continue;
+        if (!(instrs[s].opcode inside {OpMergeZz, OpMergeXx, OpSplit})) continue;
+        if (!queued(s) || s == keep_split[instrs[s].tag]) continue;
+        instrs[s].marked = 1'b1;
+        marked_left++;
+        touched = 1'b1;
+        if (instrs[s].role == RoleOwner) otab_uncertain_until[instrs[s].id] = Never;
+        trace($sformatf("instruction %0d marked by the HELLO", s));
+      end
+      if (touched) link_event(l, "HELLO cancelled or broke a pairing");
     endfunction
 
-    function void owner_report(int l, int t, logic [5:0] field);
+    function bit queued(int seq);
+      int p;
+      p = instrs[seq].patch_a;
+      for (int i = 0; i < patch_queue[p].size(); i++) if (patch_queue[p][i] == seq) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function int oldest_split(int l, int t);
+      foreach (instrs[s])
+      if (instrs[s].opcode == OpSplit && instrs[s].role == RoleOwner && instrs[s].link == l
+            && instrs[s].tag == t && instrs[s].patch_a == pairings[l][t].patch && queued(
+              s
+          ))
+        return s;
+      return -1;
+    endfunction
+
+    function void cancel_partner(int l, int t);
+      trace($sformatf("partner pairing of tag %0d cancelled", t));
+      contexts[pairings[l][t].ctx].pairing_hold = 1'b0;
+      patches[pairings[l][t].patch].cross_held = 1'b0;
+      pairings[l][t] = idle_pairing();
+    endfunction
+
+    // A broken partner reports nothing more and splits at its next decision.
+    // A report already in the transmit register may still go out.
+    function void break_partner(int l, int t);
+      trace($sformatf("partner pairing of tag %0d broken", t));
+      pairings[l][t].broken  = 1'b1;
+      report_tolerated[l][t] = report_expect[l][t];
+      report_expect[l][t].delete();
+      if (pairings[l][t].step == PairSplit) begin
+        contexts[pairings[l][t].ctx].pairing_hold = 1'b0;
+        pairings[l][t] = idle_pairing();
+      end
+    endfunction
+
+    // Retire an owner's merge whose GO is cancelled. It holds a commit entry
+    // but no captured round.
+    function void cancel_owner(int l, int t);
+      int p, c;
+      trace($sformatf("owner pairing of tag %0d cancelled after GO", t));
+      p = pairings[l][t].patch;
+      c = pairings[l][t].ctx;
+      patches[p].cross_start = Never;
+      contexts[c].merge_open = 1'b0;
+      contexts[c].pairing_hold = 1'b0;
+      contexts[c].active_from = Never;
+      contexts[c].active_to = -1;
+      otab_uncertain_until[pairings[l][t].merge_id] = Never;
+      retire_ids.push_back(pairings[l][t].merge_id);
+      pairings[l][t] = idle_pairing();
+    endfunction
+
+    // Settle a round from its report. Returns 0 for a report that the link
+    // error table lists.
+    function bit owner_report(int l, int t, logic [5:0] field);
       int k;
       longint m;
       pairing_t pairing;
       pairing = pairings[l][t];
       if (pairing.role != RoleOwner || pairing.step == PairIdle || field[1] != pairing.epoch) begin
-        trace($sformatf("report of tag %0d with no pairing of its epoch dropped", t));
-        return;
+        if (field[1] == last_epoch[l][t]) begin
+          trace($sformatf("report of tag %0d with the last epoch dropped", t));
+          return 1'b1;
+        end
+        trace($sformatf("report of tag %0d with no pairing of its epoch", t));
+        return 1'b0;
+      end
+      if (pairing.broken) begin
+        trace($sformatf("report of tag %0d for a broken pairing dropped", t));
+        return 1'b1;
       end
       k = pairing.reports_taken;
-      m = k < pairing.length ? pairing.first + k : pairing.split_round;
-      if (k > pairing.length || m == Never || round_start(m) > cycle) begin
-        trace($sformatf("report of tag %0d before its round dropped", t));
-        return;
+      if (k < pairing.length) m = pairing.first + k;
+      else if (k == pairing.length) m = pairing.split_round;
+      else m = Never;
+      if (pairing.step < PairStarted || m == Never || round_start(m) > cycle) begin
+        trace($sformatf("report of tag %0d before its round", t));
+        return 1'b0;
       end
       if (field[2] != (k == pairing.length) || field[3] != (k == 0 || k == pairing.length)) begin
-        trace($sformatf("report of tag %0d with split or partial wrong dropped", t));
-        return;
+        trace($sformatf("report of tag %0d with split or partial wrong", t));
+        return 1'b0;
       end
       pairings[l][t].reports_taken++;
       if (pairing.settled[k]) begin
         note($sformatf("report %0d of tag %0d came after its round was settled", k, t));
-        link_count_loose = 1'b1;
-        return;
+        return 1'b1;
       end
-      owner_settle(l, t, k, 1'b1, field[4], field[5]);
+      owner_settle(l, t, k, 1'b1, field[4], field[5], 1'b0);
+      return 1'b1;
     endfunction
 
-    function void owner_settle(int l, int t, int k, bit has_report, bit parity, bit erased);
+    function void owner_settle(int l, int t, int k, bit has_report, bit parity, bit erased,
+                               bit timeout);
       int id;
       id = k < pairings[l][t].length ? pairings[l][t].merge_id : pairings[l][t].split_id;
       pairings[l][t].settled[k] = 1'b1;
@@ -1063,10 +1205,10 @@ package lsc_model_pkg;
         return;
       end
       if (!has_report) begin
-        trace($sformatf("round %0d of tag %0d settled erased at its timeout", k, t));
+        trace($sformatf(
+              "round %0d of tag %0d settled erased%s", k, t, timeout ? " at its timeout" : ""));
         ops[id].unreliable = 1'b1;
-        count(CntLinkErr);
-        raise(IrqLink);
+        if (timeout) link_event(l, $sformatf("report timeout of tag %0d", t));
       end else begin
         trace($sformatf("round %0d of tag %0d settled, parity %0d erased %0d", k, t, parity, erased
               ));
@@ -1076,28 +1218,81 @@ package lsc_model_pkg;
       ops[id].rounds_settled++;
       maybe_close(id);
       if (k == pairings[l][t].length) begin
-        last_epoch_valid[l][t] = 1'b1;
         last_epoch[l][t] = pairings[l][t].epoch;
         contexts[pairings[l][t].ctx].pairing_hold = 1'b0;
         pairings[l][t] = idle_pairing();
       end
     endfunction
 
-    // Rounds settle in order, so a round waits for the timeout of an older one
+    // Rounds settle in order, so a round waits for the timeout of an older
+    // one. A broken pairing settles each round at its own close.
     function void settle_timeouts();
       if (!running) return;
       for (int l = 0; l < NumLinks; l++)
       for (int t = 0; t < NumLinkTags; t++) begin
         if (pairings[l][t].role != RoleOwner || pairings[l][t].step < PairStarted) continue;
         for (int k = 0; k <= pairings[l][t].length; k++) begin
-          longint m;
+          longint m, due;
+          bit broken;
           if (pairings[l][t].role != RoleOwner) break;
           if (pairings[l][t].settled[k]) continue;
           m = k < pairings[l][t].length ? pairings[l][t].first + k : pairings[l][t].split_round;
-          if (m == Never || cycle < close_cycle_of(m) + link_timeout_active) break;
-          owner_settle(l, t, k, 1'b0, 1'b0, 1'b1);
+          if (m == Never) break;
+          broken = pairings[l][t].broken;
+          due = close_cycle_of(m) + (broken ? 0 : link_timeout_active);
+          if (cycle < due) break;
+          owner_settle(l, t, k, 1'b0, 1'b0, 1'b1, !broken);
         end
       end
+    endfunction
+
+    // Marked instructions and cancelled GOs leave one per cycle, outside
+    // phase 0, and a merge only in its context and tag order
+    function void retire_one();
+      if (running && phase == 0) return;
+      if (commits_this_cycle > 0) return;
+      if (retire_ids.size() > 0) begin
+        retire_id(retire_ids.pop_front());
+        return;
+      end
+      if (marked_left == 0) return;
+      foreach (instrs[s]) begin
+        instr_t instr;
+        instr = instrs[s];
+        if (!instr.marked || was_retired(s)) continue;
+        if (patch_queue[instr.patch_a].size() == 0 || patch_queue[instr.patch_a][0] != s) continue;
+        if (instr.opcode != OpSplit && (older_names_context(
+                s, instr.ctx, 1'b1
+            ) || older_names_tag(
+                s, instr.link, instr.tag
+            )))
+          continue;
+        trace($sformatf("instruction %0d retires", s));
+        void'(patch_queue[instr.patch_a].pop_front());
+        patches[instr.patch_a].head_from = cycle + 1;
+        retired.push_back(s);
+        marked_left--;
+        if (instr.role == RoleOwner) retire_id(instr.id);
+        return;
+      end
+    endfunction
+
+    // Commit a retired ID with outcome 0 and unreliable
+    function void retire_id(int id);
+      op_t op;
+      if (ops.exists(id)) op = ops[id];
+      else begin
+        op = '{default: 0};
+        op.id = id;
+        op.t0 = XformIdentity;
+        op.final_cycle = Never;
+      end
+      op.raw = 1'b0;
+      op.remote = 1'b0;
+      op.flip = 1'b0;
+      op.unreliable = 1'b1;
+      ops[id] = op;
+      commit(id, 1'b0, 1'b1);
     endfunction
 
     //------------------------------------------------------------------------
@@ -1223,9 +1418,20 @@ package lsc_model_pkg;
       end else if (a >= RegCntMaskLate && a <= RegCntLinkErr) begin
         int which;
         which = int'((a - RegCntMaskLate) >> 2);
-        // Late reports and timeouts may or may not count as link errors
-        if (cycle - counter_changed[which] > 4 && !(which == CntLinkErr && link_count_loose))
-          compare_read(counter_name(which), sample.prdata, 32'(counters[which]), '1);
+        if (cycle - counter_changed[which] > 4) begin
+          if (which == CntLinkErr && link_err_slack > 0) begin
+            if ($isunknown(
+                    sample.prdata
+                ) || sample.prdata < 32'(counters[which]) ||
+                    sample.prdata > 32'(counters[which] + link_err_slack))
+              report($sformatf(
+                     "CNT_LINK_ERR read %08h, expected %0d to %0d",
+                     sample.prdata,
+                     counters[which],
+                     counters[which] + link_err_slack
+                     ));
+          end else compare_read(counter_name(which), sample.prdata, 32'(counters[which]), '1);
+        end
       end else if (a >= RegOutcome && a < RegOutcome + 12'h400) begin
         int id;
         id = int'((a - RegOutcome) >> 2);
@@ -1302,8 +1508,10 @@ package lsc_model_pkg;
                data[7:0],
                log_q[found].commit_cycle
                ));
+      // Skip the round of a retired operation, which has no parity round
       if (data[8] !== log_q[found].outcome || data[9] !== log_q[found].unreliable
-          || int'(data[31:16]) != log_q[found].round || data[14:10] != 0)
+          || (log_q[found].round_known && int'(data[31:16]) != log_q[found].round)
+          || data[14:10] != 0)
         report($sformatf(
                "LOG_DATA %08h for ID %0d, expected outcome %0d unreliable %0d round %0d",
                data,
@@ -1392,6 +1600,7 @@ package lsc_model_pkg;
         which = int'((a - RegCntMaskLate) >> 2);
         counters[which] = 0;
         counter_changed[which] = cycle;
+        if (which == CntLinkErr) link_err_slack = 0;
       end else if (a >= RegPatchRange && a < RegPatchRange + 12'h040) begin
         int p;
         p = int'((a - RegPatchRange) >> 3);
@@ -1623,6 +1832,7 @@ package lsc_model_pkg;
       instr.basis = int'(word[33]);
       instr.count = int'(word[15:0]);
       instr.push_cycle = cycle;
+      instr.marked = 1'b0;
       if (!running) instr.eligible_round = 0;
       else begin
         instr.eligible_round = round_index + 1;
@@ -1950,7 +2160,7 @@ package lsc_model_pkg;
     function bit requests(int seq, longint k);
       instr_t instr;
       instr = instrs[seq];
-      if (conds.exists(seq)) return 1'b0;
+      if (conds.exists(seq) || instr.marked) return 1'b0;
       if (instr.eligible_round > k) return 1'b0;
       if (!heads_all(seq)) return 1'b0;
       if (instr.role != RoleLocal) return cross_requests(instr, k);
@@ -1976,17 +2186,25 @@ package lsc_model_pkg;
       pairing = pairings[instr.link][instr.tag];
       p = instr.patch_a;
 
-      // A partner's split leaves with the pairing's split decision
+      // A partner's split leaves with the pairing's split decision. A broken
+      // owner's merge splits at the next decision.
+      if (hello_now(instr.link)) return 1'b0;
       if (instr.role == RolePartner)
         return instr.opcode != OpSplit && pairing.step == PairIdle && patch_free(p, k);
       if (instr.opcode == OpSplit)
-        return pairing.role == RoleOwner && pairing.step == PairStarted && patches[p].last <= k + 1;
+        return pairing.role == RoleOwner && pairing.step == PairStarted && pairing.patch == p
+            && (pairing.broken || patches[p].last <= k + 1);
       if (pairing.step != PairIdle || !ready_valid[instr.link][instr.tag]) return 1'b0;
       if (!patch_enable[p] || patches[p].hold >= 0 || patches[p].merged || patches[p].cross_held
           || patches[p].cross_start != Never)
         return 1'b0;
       if (patches[p].last <= k) return 1'b1;
       return patches[p].last == k + 1 && patches[p].kind inside {KindRotate, KindWait};
+    endfunction
+
+    // No decision is taken on a link in the cycle that decodes its HELLO
+    function bit hello_now(int l);
+      return hello_decoded[l] == cycle;
     endfunction
 
     function int allocated_entries();
@@ -2093,11 +2311,27 @@ package lsc_model_pkg;
       for (int l = 0; l < NumLinks; l++)
       for (int t = 0; t < NumLinkTags; t++) begin
         int p, c;
-        if (pairings[l][t].role != RolePartner) continue;
+        if (pairings[l][t].role != RolePartner || hello_now(l)) continue;
         p = pairings[l][t].patch;
         c = pairings[l][t].ctx;
+
+        // Leave a broken pairing with a split and no more reports
+        if (pairings[l][t].broken) begin
+          patches[p].kind = KindSplit;
+          patches[p].first = n;
+          patches[p].last = n;
+          patches[p].merged = 1'b0;
+          contexts[c].active_to = n;
+          contexts[c].free_round = n + 2;
+          contexts[c].pairing_hold = 1'b0;
+          pairings[l][t] = idle_pairing();
+          trace($sformatf("broken partner merge of tag %0d splits in round %0d", t, round_number(n)
+                ));
+          continue;
+        end
+
         case (pairings[l][t].step)
-          PairHeld: send_control(l, LinkReady, t, link_epoch[l][t], patch_dist[p]);
+          PairHeld: send_control(l, KindReady, t, link_epoch[l][t], patch_dist[p]);
           PairGoDecoded: begin
             patches[p].cross_held = 1'b0;
             patches[p].kind = KindMerge;
@@ -2165,7 +2399,7 @@ package lsc_model_pkg;
         pairings[l][t].action = instr.opcode == OpMergeZz ? ActMergeZz : ActMergeXx;
         void'(patch_queue[p].pop_front());
         retired.push_back(instr.seq);
-        send_control(l, LinkReady, t, link_epoch[l][t], patch_dist[p]);
+        send_control(l, KindReady, t, link_epoch[l][t], patch_dist[p]);
         return;
       end
 
@@ -2187,7 +2421,7 @@ package lsc_model_pkg;
         free_entries--;
         context_taken[c] = 1'b1;
         d = patch_dist[p] > ready_distance[l][t] ? patch_dist[p] : ready_distance[l][t];
-        send_control(l, LinkGo, t, link_epoch[l][t], d);
+        send_control(l, KindGo, t, link_epoch[l][t], d);
         pairings[l][t] = idle_pairing();
         pairings[l][t].step = PairGoSent;
         pairings[l][t].role = RoleOwner;
@@ -2216,10 +2450,15 @@ package lsc_model_pkg;
         return;
       end
 
-      // Owner split: SPLIT-GO, and the split in the round after next
       if (free_entries <= 0) return;
       free_entries--;
-      send_control(l, LinkSplitGo, t, pairings[l][t].epoch, 0);
+      if (pairings[l][t].broken) begin
+        split_broken_owner(instr, n);
+        return;
+      end
+
+      // Owner split: SPLIT-GO, and the split in the round after next
+      send_control(l, KindSplitGo, t, pairings[l][t].epoch, 0);
       patches[p].split_at = k + 2;
       void'(patch_queue[p].pop_front());
       retired.push_back(instr.seq);
@@ -2228,6 +2467,47 @@ package lsc_model_pkg;
       pairings[l][t].split_id = instr.id;
       instr.ctx = pairings[l][t].ctx;
       new_op(instr, KindSplit, k + 2, k + 2);
+    endfunction
+
+    // A broken owner's merge splits in the next round without SPLIT-GO, and
+    // its active rounds end with the last merge round that ran
+    function void split_broken_owner(instr_t instr, longint n);
+      int l, t, p, c, run, merge_id;
+      l   = instr.link;
+      t   = instr.tag;
+      p   = instr.patch_a;
+      c   = pairings[l][t].ctx;
+      run = int'(n - pairings[l][t].first);
+      if (run > pairings[l][t].length) run = pairings[l][t].length;
+      merge_id = pairings[l][t].merge_id;
+      if (ops.exists(merge_id)) begin
+        ops[merge_id].last_active = pairings[l][t].first + run - 1;
+        ops[merge_id].rounds_to_settle = run;
+      end
+      pairings[l][t].length = run;
+      pairings[l][t].step = PairSplit;
+      pairings[l][t].split_round = n;
+      pairings[l][t].split_id = instr.id;
+      patches[p].kind = KindSplit;
+      patches[p].first = n;
+      patches[p].last = n;
+      patches[p].merged = 1'b0;
+      patches[p].split_at = Never;
+      contexts[c].merge_open = 1'b0;
+      contexts[c].active_to = n;
+      contexts[c].free_round = n + 2;
+      void'(patch_queue[p].pop_front());
+      retired.push_back(instr.seq);
+      instr.ctx = c;
+      new_op(instr, KindSplit, n, n);
+      trace($sformatf(
+            "broken owner merge of tag %0d ran %0d rounds and splits in round %0d",
+            t,
+            run,
+            round_number(
+                n
+            )
+            ));
     endfunction
 
     function void new_op(instr_t instr, int kind, longint first, longint last);
@@ -2381,7 +2661,7 @@ package lsc_model_pkg;
         pairing_t pairing;
         report_expect_t expected;
         pairing = pairings[l][t];
-        if (pairing.role != RolePartner || pairing.step < PairStarted) continue;
+        if (pairing.role != RolePartner || pairing.step < PairStarted || pairing.broken) continue;
         if (!((n >= pairing.first && n < pairing.first + pairing.length) || n == pairing.split_round))
           continue;
         expected.round = n;
@@ -2800,7 +3080,7 @@ package lsc_model_pkg;
       end
     endfunction
 
-    function void commit(int id, bit exact);
+    function void commit(int id, bit exact, bit retire = 1'b0);
       int burst;
       op_t op;
       bit outcome;
@@ -2830,12 +3110,14 @@ package lsc_model_pkg;
       otab_changed[id] = cycle;
       commit_cycle_of[id] = cycle;
       if (!exact) otab_uncertain_until[id] = cycle + 4;
+      if (retire) otab_uncertain_until[id] = cycle + RetireSlack;
 
       // Log
       entry.id = id;
       entry.outcome = outcome;
       entry.unreliable = op.unreliable;
       entry.round = round_number(op.parity_round);
+      entry.round_known = !retire;
       entry.commit_cycle = cycle;
       entry.exact = exact;
       if (log_q.size() >= LogDepth) begin
@@ -2843,6 +3125,7 @@ package lsc_model_pkg;
         raise(IrqLogOverflow);
       end else log_q.push_back(entry);
       if (!exact) log_uncertain_until = cycle + 4;
+      if (retire) log_uncertain_until = cycle + RetireSlack;
 
       // Frame
       pauli = {op.frame_x, op.frame_z};
