@@ -108,13 +108,6 @@ package lsc_tb_pkg;
   localparam int LinkWest = 1;
   localparam int NumLinkTags = 4;
 
-  // Link control kinds
-  localparam int LinkReady = 0;
-  localparam int LinkGo = 1;
-  localparam int LinkSplitGo = 2;
-  localparam int LinkHello = 3;
-  localparam logic [31:0] HelloBeat = 32'hB000_0000;
-
   // Conditions
   localparam int CondIf1 = 0;
   localparam int CondIf0 = 1;
@@ -190,23 +183,6 @@ package lsc_tb_pkg;
     word[36] = 1'(link);
     word[35:34] = 2'(tag);
     return word;
-  endfunction
-
-  // Link beats
-  function automatic logic [31:0] link_control(int kind, int tag, bit epoch, int value);
-    logic [31:0] beat;
-    beat = '0;
-    beat[31] = 1'b1;
-    beat[30:28] = 3'(kind);
-    beat[27:26] = 2'(tag);
-    beat[25] = epoch;
-    beat[3:0] = 4'(value);
-    return beat;
-  endfunction
-
-  function automatic logic [5:0] link_report(bit epoch, bit split, bit partial, bit parity,
-                                             bit erased);
-    return {erased, parity, partial, split, epoch, 1'b1};
   endfunction
 
   function automatic logic [63:0] instr_measure(int patch, int basis, int ctx, int id, int target,
