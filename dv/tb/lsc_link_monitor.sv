@@ -3,7 +3,12 @@
 module lsc_link_monitor
   import lsc_tb_pkg::*;
   import lsc_link_pkg::*;
-(
+#(
+    // A side that is a neighbor model is not checked, because tests make it
+    // break the protocol on purpose. Its beats still move the other side.
+    parameter bit CheckWest = 1'b1,
+    parameter bit CheckEast = 1'b1
+) (
     input logic          clk,
     input longint        cycle,
     input logic          round_sync,
@@ -23,6 +28,7 @@ module lsc_link_monitor
   string name;
   int errors;
   int beats_checked;
+  bit checked[2];
 
   // Per sender, 0 the west block and 1 the east block
   bit in_reset[2];
@@ -45,6 +51,8 @@ module lsc_link_monitor
 
   initial begin
     name = $sformatf("%m");
+    checked[0] = CheckWest;
+    checked[1] = CheckEast;
     phase_known = 1'b0;
     for (int s = 0; s < 2; s++) begin
       in_reset[s] = 1'b1;
@@ -59,7 +67,9 @@ module lsc_link_monitor
     return s == 0 ? "west block" : "east block";
   endfunction
 
-  function automatic void monitor_error(string message);
+  // Errors of a side that is not checked are dropped
+  function automatic void monitor_error(int s, string message);
+    if (!checked[s]) return;
     errors++;
     $error("%s: cycle %0d: %s", name, cycle, message);
   endfunction
@@ -94,7 +104,7 @@ module lsc_link_monitor
     if (d.control) begin
       if (phase < 1 || phase > 8)
         monitor_error(
-            $sformatf(
+            s, $sformatf(
             "%s sent %s in phase %0d, outside phases 1 to 8", side_name(s), kind_name(d.kind), phase
             ));
       return;
@@ -102,7 +112,7 @@ module lsc_link_monitor
     deadline = s == 0 ? west_deadline : east_deadline;
     last = deadline + 5;
     if (last < 64 ? (phase < 1 || phase > last) : (phase > last - 64 && phase < 1))
-      monitor_error($sformatf(
+      monitor_error(s, $sformatf(
                     "%s sent a report in phase %0d, after phase %0d", side_name(s), phase, last));
   endfunction
 
@@ -114,20 +124,22 @@ module lsc_link_monitor
     d = decode_beat(beat);
     if (in_reset[s] || cycle == released[s]) begin
       monitor_error(
-          $sformatf(
+          s, $sformatf(
           "%s sent %s in reset or in the first cycle after it", side_name(s), beat_text(beat)));
       return;
     end
     if (!d.well_formed) begin
-      monitor_error($sformatf("%s sent the malformed beat %08h: %s", side_name(s), beat, d.problem
-                    ));
+      monitor_error(s, $sformatf(
+                    "%s sent the malformed beat %08h: %s", side_name(s), beat, d.problem));
       return;
     end
 
-    // HELLO in the second cycle after reset and at no other time
+    // HELLO in the second cycle after reset and at no other time. A neighbor
+    // model resets itself when it sends one.
     if (d.control && d.kind == KindHello) begin
-      if (!hello_due[s]) monitor_error($sformatf("%s sent HELLO without a reset", side_name(s)));
+      if (!hello_due[s]) monitor_error(s, $sformatf("%s sent HELLO without a reset", side_name(s)));
       hello_due[s] = 1'b0;
+      if (!checked[s]) clear_side(s);
       if (!in_reset[r]) begin
         clear_side(r);
         grace_until[r] = cycle + 3;
@@ -135,7 +147,7 @@ module lsc_link_monitor
       return;
     end
     if (hello_due[s]) begin
-      monitor_error($sformatf("%s sent %s before its HELLO", side_name(s), beat_text(beat)));
+      monitor_error(s, $sformatf("%s sent %s before its HELLO", side_name(s), beat_text(beat)));
       hello_due[s] = 1'b0;
     end
     check_phase(s, d);
@@ -148,7 +160,7 @@ module lsc_link_monitor
       case (d.kind)
         KindReady: begin
           if (!uncertain[s][t] && d.epoch != ready_snapshot[s][t])
-            monitor_error($sformatf(
+            monitor_error(s, $sformatf(
                           "%s sent READY on tag %0d with epoch %0d, expected %0d",
                           side_name(
                               s
@@ -161,7 +173,7 @@ module lsc_link_monitor
         end
         KindGo: begin
           if (!uncertain[s][t] && d.epoch != go_epoch[s][t])
-            monitor_error($sformatf(
+            monitor_error(s, $sformatf(
                           "%s sent GO on tag %0d with epoch %0d, expected %0d",
                           side_name(
                               s
@@ -173,14 +185,17 @@ module lsc_link_monitor
           go_pair_epoch[s][t] = d.epoch;
           go_sent[s][t] = 1'b1;
           go_epoch[s][t] = !d.epoch;
+          // Only a GO that a held partner expects starts its pairing
           case (quiet_state(
               r, cycle + 1
           ))
             0: begin
-              if (held[r][t] && d.epoch == ready_epoch[r][t]) ready_epoch[r][t] = !d.epoch;
-              pair_epoch[r][t] = d.epoch;
-              pair_valid[r][t] = 1'b1;
-              held[r][t] = 1'b0;
+              if (held[r][t] && d.epoch == ready_epoch[r][t]) begin
+                ready_epoch[r][t] = !d.epoch;
+                pair_epoch[r][t] = d.epoch;
+                pair_valid[r][t] = 1'b1;
+                held[r][t] = 1'b0;
+              end
             end
             1: ;
             default: uncertain[r][t] = 1'b1;
@@ -189,10 +204,10 @@ module lsc_link_monitor
         default: begin
           if (!go_sent[s][t]) begin
             if (!uncertain[s][t])
-              monitor_error($sformatf(
+              monitor_error(s, $sformatf(
                             "%s sent SPLIT-GO on tag %0d with no GO before it", side_name(s), t));
           end else if (d.epoch != go_pair_epoch[s][t])
-            monitor_error($sformatf(
+            monitor_error(s, $sformatf(
                           "%s sent SPLIT-GO on tag %0d with epoch %0d, its GO had %0d",
                           side_name(
                               s
@@ -207,10 +222,10 @@ module lsc_link_monitor
       for (int t = 0; t < NumLinkTags; t++) begin
         if (!d.reports[t].valid || uncertain[s][t]) continue;
         if (!pair_valid[s][t])
-          monitor_error($sformatf("%s sent a report on tag %0d without a pairing", side_name(s), t
-                        ));
+          monitor_error(s, $sformatf(
+                        "%s sent a report on tag %0d without a pairing", side_name(s), t));
         else if (d.reports[t].epoch != pair_epoch[s][t])
-          monitor_error($sformatf(
+          monitor_error(s, $sformatf(
                         "%s sent a report on tag %0d with epoch %0d, its GO had %0d",
                         side_name(
                             s
@@ -255,12 +270,14 @@ module lsc_link_monitor
 
     for (int s = 0; s < 2; s++) begin
       if (!in_reset[s] && $isunknown(valid[s]))
-        monitor_error($sformatf("%s has an unknown tx_valid", side_name(s)));
+        monitor_error(s, $sformatf("%s has an unknown tx_valid", side_name(s)));
       if (!in_reset[s] && valid[s] === 1'b0 && data[s] !== '0)
-        monitor_error($sformatf("%s drives tx_data %08h with tx_valid low", side_name(s), data[s]));
+        monitor_error(s, $sformatf("%s drives tx_data %08h with tx_valid low", side_name(s), data[s]
+                      ));
       if (valid[s] === 1'b1) check_beat(s, data[s]);
       else if (hello_due[s]) begin
-        monitor_error($sformatf("%s sent no HELLO in the second cycle after reset", side_name(s)));
+        monitor_error(s, $sformatf("%s sent no HELLO in the second cycle after reset", side_name(s)
+                      ));
         hello_due[s] = 1'b0;
       end
     end

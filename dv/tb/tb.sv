@@ -287,6 +287,56 @@ module tb;
   // Reference models, one per block
   lsc_model model[NumBlocks];
 
+  // Deadline in force in each block, for the link monitors
+  int deadline_in_force[NumBlocks];
+
+  // Link protocol monitors between the blocks and at both outer ends
+  lsc_link_monitor link_monitor_ab (
+      .clk          (clk),
+      .cycle        (cycle),
+      .round_sync   (round_sync),
+      .west_rst_n   (rst_n_a),
+      .west_deadline(deadline_in_force[0]),
+      .west_valid   (east_tx_valid[0]),
+      .west_data    (east_tx_data[0]),
+      .east_rst_n   (rst_n_b),
+      .east_deadline(deadline_in_force[1]),
+      .east_valid   (west_tx_valid[1]),
+      .east_data    (west_tx_data[1])
+  );
+
+  lsc_link_monitor #(
+      .CheckWest(1'b0)
+  ) link_monitor_w (
+      .clk          (clk),
+      .cycle        (cycle),
+      .round_sync   (round_sync),
+      .west_rst_n   (1'b1),
+      .west_deadline(deadline_in_force[0]),
+      .west_valid   (west_rx_valid[0]),
+      .west_data    (west_rx_data[0]),
+      .east_rst_n   (rst_n_a),
+      .east_deadline(deadline_in_force[0]),
+      .east_valid   (west_tx_valid[0]),
+      .east_data    (west_tx_data[0])
+  );
+
+  lsc_link_monitor #(
+      .CheckEast(1'b0)
+  ) link_monitor_e (
+      .clk          (clk),
+      .cycle        (cycle),
+      .round_sync   (round_sync),
+      .west_rst_n   (rst_n_b),
+      .west_deadline(deadline_in_force[1]),
+      .west_valid   (east_tx_valid[1]),
+      .west_data    (east_tx_data[1]),
+      .east_rst_n   (1'b1),
+      .east_deadline(deadline_in_force[1]),
+      .east_valid   (east_rx_valid[1]),
+      .east_data    (east_rx_data[1])
+  );
+
   function automatic port_sample_t sample_of(int side);
     port_sample_t sample;
     sample.rst_n = side == 0 ? rst_n_a : rst_n_b;
@@ -329,10 +379,14 @@ module tb;
     return sample;
   endfunction
 
-  // Feed the models every edge
+  // Feed the models every edge. Take the deadline copy here, one cycle late,
+  // because a process of its own would shift the random seeds of the tests.
   always @(posedge clk) begin
     for (int side = 0; side < NumBlocks; side++)
-    if (model[side] != null) model[side].step(sample_of(side), cycle);
+    if (model[side] != null) begin
+      model[side].step(sample_of(side), cycle);
+      deadline_in_force[side] <= model[side].deadline_active;
+    end
   end
 
   //--------------------------------------------------------------------------
@@ -383,6 +437,7 @@ module tb;
 
   task automatic end_test();
     int mismatches;
+    int link_errors;
     if (finishing) return;
     finishing = 1'b1;
     for (int side = 0; side < NumBlocks; side++) model[side].report_summary();
@@ -408,9 +463,10 @@ module tb;
         dut_b.seam_monitor.worst, dut_b.seam_monitor.samples, dut_b.seam_monitor.erased_reports);
     if (dut_a.seam_monitor.worst > 7 || dut_b.seam_monitor.worst > 7)
       fail("a cross-boundary seam parity closed later than 7 edges after its last seam beat");
-    mismatches = tb_errors + model[0].errors + model[1].errors;
-    $display("%s: %0d cycles, %0d testbench errors, %0d model mismatches", test_name, cycle,
-             tb_errors, model[0].errors + model[1].errors);
+    link_errors = link_monitor_ab.errors + link_monitor_w.errors + link_monitor_e.errors;
+    mismatches  = tb_errors + model[0].errors + model[1].errors + link_errors;
+    $display("%s: %0d cycles, %0d testbench errors, %0d model mismatches, %0d link protocol errors",
+             test_name, cycle, tb_errors, model[0].errors + model[1].errors, link_errors);
     if (mismatches == 0 && simulator_errors() == 0) $display("PASS %s", test_name);
     else $display("FAIL %s", test_name);
     $finish;
