@@ -746,9 +746,9 @@ package lsc_model_pkg;
       return round_start(index + 1) + deadline_active + 3;
     endfunction
 
-    // Count an event that raises the link cause, at most four in a cycle.
-    // Where the specification leaves open whether an event counts once or
-    // several times, the extra counts widen the range that a read accepts.
+    // Count an event that raises the link cause, at most four in a cycle. An
+    // event that may count once or several times widens the range that a
+    // read accepts by its extra counts.
     function void link_event(int l, string why, int extra = 0);
       trace($sformatf("link cause on the %s link: %s", link_name(l), why));
       if (link_event_cycle != cycle) begin
@@ -1086,8 +1086,8 @@ package lsc_model_pkg;
         end
       end
 
-      // The split of a broken owner merge still runs, every other queued
-      // instruction of the link retires
+      // Mark the queued instructions of the link, except the split of a
+      // broken owner merge, which still runs
       foreach (instrs[s]) begin
         if (instrs[s].role == RoleLocal || instrs[s].link != l || instrs[s].marked) continue;
         if (!(instrs[s].opcode inside {OpMergeZz, OpMergeXx, OpSplit})) continue;
@@ -1138,7 +1138,8 @@ package lsc_model_pkg;
       end
     endfunction
 
-    // The merge has a commit entry but no captured round, so it retires
+    // Retire an owner's merge whose GO is cancelled. It holds a commit entry
+    // but no captured round.
     function void cancel_owner(int l, int t);
       int p, c;
       trace($sformatf("owner pairing of tag %0d cancelled after GO", t));
@@ -1154,7 +1155,8 @@ package lsc_model_pkg;
       pairings[l][t] = idle_pairing();
     endfunction
 
-    // Returns 0 for a report that the link error table lists
+    // Settle a round from its report. Returns 0 for a report that the link
+    // error table lists.
     function bit owner_report(int l, int t, logic [5:0] field);
       int k;
       longint m;
@@ -1275,7 +1277,7 @@ package lsc_model_pkg;
       end
     endfunction
 
-    // Outcome 0 and unreliable, through the outcome table, log and frame
+    // Commit a retired ID with outcome 0 and unreliable
     function void retire_id(int id);
       op_t op;
       if (ops.exists(id)) op = ops[id];
@@ -1506,7 +1508,7 @@ package lsc_model_pkg;
                data[7:0],
                log_q[found].commit_cycle
                ));
-      // The round of a retired operation is not specified
+      // Skip the round of a retired operation, which has no parity round
       if (data[8] !== log_q[found].outcome || data[9] !== log_q[found].unreliable
           || (log_q[found].round_known && int'(data[31:16]) != log_q[found].round)
           || data[14:10] != 0)

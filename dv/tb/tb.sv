@@ -379,10 +379,8 @@ module tb;
     return sample;
   endfunction
 
-  // Feed the models every edge. The deadline copy lags by one cycle, so that
-  // the monitors read it in the same way whatever the order of the processes.
-  // It is updated here rather than in a process of its own, which would shift
-  // the random seeds of the test processes.
+  // Feed the models every edge. Take the deadline copy here, one cycle late,
+  // because a process of its own would shift the random seeds of the tests.
   always @(posedge clk) begin
     for (int side = 0; side < NumBlocks; side++)
     if (model[side] != null) begin
