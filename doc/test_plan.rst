@@ -382,15 +382,18 @@ arming that the interface specification permits, and no more.
        rotations, idles and conditionals on the other patches and contexts,
        and 25% backpressure on every stream, over 150 rounds.
    * - ``random_cross``
-     - Seeds 1 to 3, 500 rounds each. Every round may push a pairing on a
+     - Seeds 1 to 3, 3,000 rounds each. Every round may push a pairing on a
        random tag (dut_a owns tags 0 and 1, dut_b tags 2 and 3), ZZ or XX, on
        random patches and owner contexts, with its split and conditionals, at
        most two pairings a tag. Each block also pushes random local merges and
        splits, measures, rotations, idles and conditionals over every patch
        and context, with 25% backpressure on every output and 25% idle on
-       every lane. Everything is checked by the reference model. A run takes
-       about 3 minutes of processor time in the simulator, and ``+rounds=N``
-       sets a longer one.
+       every lane. Everything is checked by the reference model, and the run
+       stops at the first mismatch, because the stimulus builds its seam
+       results from the model's plan. A run of all 3,000 rounds took about 4
+       minutes beside another run on a heavily loaded machine, measured with
+       ``make build/sim/runs/random_cross.1.result``. ``+rounds=N`` sets
+       another length.
    * - ``cross_issue_latency``
      - Target (a). Every patch covers 128 slots, so every lane is busy. Context
        0 merges and splits locally, contexts 1 to 3 hold long merges across

@@ -666,7 +666,7 @@ endtask
 
 task automatic test_random_cross();
   int rounds;
-  if (!$value$plusargs("rounds=%d", rounds)) rounds = 500;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 3000;
   max_cycles = longint'(rounds + 400) * RoundCycles;
   for (int side = 0; side < NumBlocks; side++) begin
     configure(side, draw(side, 65536), 48, draw(side, 256));
@@ -682,6 +682,13 @@ task automatic test_random_cross();
   for (int k = 1; k < rounds; k++) begin
     wait_round(0, k);
     wait_phase_window(0, 8, 20);
+
+    // Stop at the first mismatch, because the stimulus draws its seam
+    // results from the model's plan and is wrong from then on
+    if (tb_errors + model[0].errors + model[1].errors > 0) begin
+      $display("%s: stopping in round %0d at the first mismatch", test_name, k);
+      return;
+    end
     push_random_pairing();
     for (int side = 0; side < NumBlocks; side++) begin
       push_random_local(side);
