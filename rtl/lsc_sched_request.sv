@@ -52,21 +52,29 @@ module lsc_sched_request
 );
 
   localparam int unsigned CountBits = 4;
+  localparam int unsigned NumWithdraw = 2 ** NumLinks;
 
-  logic [NumPatches-1:0] ready;
-  logic [NumPatches-1:0] two;
-  logic [NumPatches-1:0] needs_ctx;
-  logic [NumPatches-1:0] ready_q;
-  logic [NumPatches-1:0] valid_q;
-  logic [NumPatches-1:0] older       [NumPatches];
-  logic [NumPatches-1:0] claim_before[NumPatches];
+  typedef logic [CountBits-1:0] count_t;
 
-  logic [NumPatches-1:0] request;
-  logic [NumPatches-1:0] older_claim;
-  logic [NumPatches-1:0] cand_sure;
-  logic [NumPatches-1:0] cand_late;
-  logic [NumPatches-1:0] sure_next;
-  logic [NumPatches-1:0] late_next;
+  logic   [NumPatches-1:0] ready;
+  logic   [NumPatches-1:0] two;
+  logic   [NumPatches-1:0] needs_ctx;
+  logic   [NumPatches-1:0] ready_q;
+  logic   [NumPatches-1:0] split_owner;
+  logic   [NumPatches-1:0] broken_split;
+  logic   [NumPatches-1:0] valid_q;
+  logic   [NumPatches-1:0] older        [NumPatches];
+  logic   [NumPatches-1:0] claim_before [NumPatches];
+
+  logic   [NumPatches-1:0] request;
+  logic   [NumPatches-1:0] older_claim;
+  logic   [NumPatches-1:0] cand_sure;
+  logic   [NumPatches-1:0] cand_late;
+  logic   [NumPatches-1:0] sure_next;
+  logic   [NumPatches-1:0] late_next;
+
+  // Older entry counts for each set of links withdrawn by a HELLO at phase 0
+  count_t                  older_sure_by[NumPatches] [NumWithdraw];
 
   // Decode the heads
   always_comb begin
@@ -99,6 +107,7 @@ module lsc_sched_request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= '0;
+      split_owner <= '0;
       valid_q <= '0;
       joined <= '0;
       two <= '0;
@@ -119,8 +128,14 @@ module lsc_sched_request
         pair_t k;
         logic  head_here;
         logic  in_order;
+        logic  owner_split;
+        logic  link_hello;
         k = pair_of(head[p].instr.link_west, head[p].instr.tag);
         head_here = head[p].valid && head[p].instr.patch_a == patch_t'(p);
+        owner_split = head_here && head[p].instr.opcode == OpSplit &&
+            head[p].instr.role == RoleOwner && pair[k].role == RoleOwner &&
+            pair[k].step == PairRunning && pair[k].patch == patch_t'(p);
+        link_hello = hello[head[p].instr.link_west];
         in_order = started_all[head[p].instr.ctx] == head[p].instr.aux[OrderCtxLsb+:OrderW] && started_tag[k] == head[p].instr.aux[OrderTagLsb+:OrderW] &&
             !marked[k] && pair_idle[k];
         instr[p] <= head[p].instr;
@@ -141,16 +156,17 @@ module lsc_sched_request
             head[p].instr.opcode, head[p].instr.role
         ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RolePartner && in_order &&
             free[p];
+        // A held round whose conditional has released the patch is idle, so
+        // it counts as free here like any other round without an operation
         kind_go[p] <= head_here && is_cross(
             head[p].instr.opcode, head[p].instr.role
         ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RoleOwner && in_order &&
-            ready_latched[k] && ends_soon[p];
-        kind_split_go[p] <= head_here && head[p].instr.opcode == OpSplit && head[p].instr.role == RoleOwner &&
-            pair[k].role == RoleOwner && pair[k].step == PairRunning && pair[k].patch == patch_t'(p) &&
-            !pair[k].broken && near_end[p];
-        kind_split[p] <= head_here && head[p].instr.opcode == OpSplit && head[p].instr.role == RoleOwner &&
-            pair[k].role == RoleOwner && pair[k].step == PairRunning && pair[k].patch == patch_t'(p) &&
-            pair[k].broken && merge_end[p];
+            ready_latched[k] && (free[p] || ends_soon[p]);
+        kind_split_go[p] <= owner_split && !pair[k].broken && !link_hello && near_end[p];
+        // A broken owner leaves its merge at the next decision, in any merge
+        // round. A HELLO of this cycle counts as a break already.
+        kind_split[p] <= owner_split && (pair[k].broken || link_hello);
+        split_owner[p] <= owner_split;
       end
       ready_q <= ready;
       for (int i = 0; i < NumPatches; i++) begin
@@ -166,7 +182,9 @@ module lsc_sched_request
     end
   end
 
-  // Raise requests from the registered heads
+  // Raise requests from the registered heads. A HELLO in the last two cycles
+  // of the round withdraws the link's requests, but raises the split of an
+  // owner's merge that it breaks, because that split leaves at this boundary.
   always_comb begin
     for (int p = 0; p < NumPatches; p++) begin
       logic   patch_ok;
@@ -175,9 +193,11 @@ module lsc_sched_request
       b = instr[p].patch_b;
       patch_ok = valid_q[p] && !(held[p] && !release_patch[p]) && enable_next[p];
       partner_ok = valid_q[b] && !(held[b] && !release_patch[b]) && enable_next[b];
-      request[p] = (ready_q[p] || kind_reserve[p] || kind_go[p] || kind_split_go[p] ||
-                    kind_split[p]) && patch_ok && (!two[p] || partner_ok) &&
-          !(linked[p] && (hello[instr[p].link_west] || hello_prev[instr[p].link_west]));
+      broken_split[p] = split_owner[p] &&
+          (pair[pair_of(instr[p].link_west, instr[p].tag)].broken || hello[instr[p].link_west]);
+      request[p] = ((ready_q[p] || kind_reserve[p] || kind_go[p] || kind_split_go[p]) &&
+                    !(linked[p] && (hello[instr[p].link_west] || hello_prev[instr[p].link_west])) ||
+                    broken_split[p]) && patch_ok && (!two[p] || partner_ok);
     end
   end
 
@@ -204,7 +224,9 @@ module lsc_sched_request
       sure <= '0;
       late <= '0;
       for (int i = 0; i < NumPatches; i++) begin
-        older_sure[i] <= '0;
+        for (int m = 0; m < NumWithdraw; m++) begin
+          older_sure_by[i][m] <= '0;
+        end
         older_all[i]  <= '0;
         older_late[i] <= '0;
       end
@@ -216,28 +238,37 @@ module lsc_sched_request
       sure <= sure_next;
       late <= late_next;
       for (int i = 0; i < NumPatches; i++) begin
-        logic [CountBits-1:0] sure_count;
-        logic [CountBits-1:0] all_count;
-        logic [NumCtx-1:0] late_ctx;
-        sure_count = '0;
-        all_count  = '0;
-        late_ctx   = '0;
+        logic   [NumCtx-1:0] late_ctx;
+        count_t              all_count;
+        late_ctx  = '0;
+        all_count = '0;
         for (int j = 0; j < NumPatches; j++) begin
           if (j != i && older[j][i]) begin
-            if (cand_sure[j]) begin
-              sure_count += 1'b1;
+            if (cand_late[j]) begin
+              late_ctx[instr[j].ctx] = 1'b1;
             end
             if (cand_sure[j] || cand_late[j]) begin
               all_count += 1'b1;
             end
-            if (cand_late[j]) begin
-              late_ctx[instr[j].ctx] = 1'b1;
-            end
           end
         end
-        older_sure[i] <= sure_count;
-        older_all[i]  <= all_count;
         older_late[i] <= late_ctx;
+        older_all[i]  <= all_count;
+
+        // Count once for every set of links that a HELLO may withdraw
+        for (int m = 0; m < NumWithdraw; m++) begin
+          count_t sure_count;
+          logic [NumLinks-1:0] withdraw;
+          withdraw   = NumLinks'(m);
+          sure_count = '0;
+          for (int j = 0; j < NumPatches; j++) begin
+            if (j != i && older[j][i] && cand_sure[j] &&
+                !(linked[j] && withdraw[instr[j].link_west])) begin
+              sure_count += 1'b1;
+            end
+          end
+          older_sure_by[i][m] <= sure_count;
+        end
       end
       for (int c = 0; c < NumCtx; c++) begin
         for (int i = 0; i < NumPatches; i++) begin
@@ -248,6 +279,16 @@ module lsc_sched_request
               (!linked[i] || kind_split[i]);
         end
       end
+    end
+  end
+
+  // Leave out the requests of a link whose HELLO comes in the phase-0 cycle,
+  // because the grant step withdraws them. The count of a cross-instance
+  // request keeps them, because the HELLO strobe is already late on the way
+  // from the grant to the link endpoint.
+  always_comb begin
+    for (int i = 0; i < NumPatches; i++) begin
+      older_sure[i] = older_sure_by[i][hello];
     end
   end
 
