@@ -20,7 +20,6 @@ module lsc_link
 
   localparam int unsigned BeatW = 32;
   localparam int unsigned KindW = 3;
-  localparam int unsigned LevelW = $clog2(LinkQueueDepth) + 1;
   localparam int unsigned LifeW = $clog2(LinkQuietCycles + 2);
 
   // The life counter starts one above the quiet time, so that its first value
@@ -35,12 +34,7 @@ module lsc_link
   localparam int unsigned ReportZeroW = LinkControlBit - ReportFieldsW;
 
   typedef logic [BeatW-1:0] beat_t;
-  typedef logic [LevelW-1:0] level_t;
-
-  typedef struct packed {
-    link_tag_t tag;
-    link_ctl_t beat;
-  } queue_entry_t;
+  typedef logic [NumLinkTags-1:0] tag_vec_t;
 
   // Report beat layout, bit 31 down to bit 0
   typedef struct packed {
@@ -70,14 +64,17 @@ module lsc_link
   // Transmit side
   logic                        tx_valid_q  [NumLinks];
   beat_t                       tx_data_q   [NumLinks];
-  queue_entry_t                queue_q     [NumLinks] [LinkQueueDepth];
-  level_t                      level_q     [NumLinks];
-  queue_entry_t                queue_next  [NumLinks] [LinkQueueDepth];
-  level_t                      level_next  [NumLinks];
+  tag_vec_t                    held_q      [NumLinks];
+  link_ctl_t                   held_beat_q [NumLinks] [NumLinkTags];
+  tag_vec_t                    offered     [NumLinks];
+  tag_vec_t                    held_next   [NumLinks];
   logic                        report_any  [NumLinks];
   report_beat_t                report_beat [NumLinks];
   logic                        ctl_any     [NumLinks];
-  queue_entry_t                ctl_head    [NumLinks];
+  logic                        from_held   [NumLinks];
+  tag_vec_t                    ctl_sel     [NumLinks];
+  link_tag_t                   ctl_tag     [NumLinks];
+  link_ctl_t                   ctl_head    [NumLinks];
   logic                        ctl_pop     [NumLinks];
   beat_t                       ctl_beat    [NumLinks];
 
@@ -98,6 +95,11 @@ module lsc_link
   report_beat_t                rx_report   [NumLinks];
   logic                        rx_malformed[NumLinks];
   logic                        rx_hello    [NumLinks];
+
+  // Check the queue size, which is one held beat per tag
+  if (LinkQueueDepth != NumLinkTags) begin : g_depth_check
+    $error("lsc_link: LinkQueueDepth must equal NumLinkTags");
+  end
 
   // Count the idle cycle and the quiet time after reset
   always_ff @(posedge clk) begin
@@ -139,65 +141,57 @@ module lsc_link
       end
     end
 
-    // Pick the oldest control beat, from the queue or else from this cycle
+    // Hold the control beats of a decision one register per tag. Every beat
+    // of a phase-0 decision has left before the next decision, so sending the
+    // lowest tag first keeps the order of a queue, and a beat arriving late in
+    // the phase-0 cycle only has to pass a short select.
     always_comb begin
-      ctl_any[l]  = level_q[l] != '0;
-      ctl_head[l] = queue_q[l][0];
-      if (level_q[l] == '0) begin
-        for (int t = NumLinkTags - 1; t >= 0; t--) begin
-          if (ctl.tx_valid[l][t]) begin
-            ctl_any[l]  = 1'b1;
-            ctl_head[l] = '{tag: link_tag_t'(t), beat: ctl.tx_beat[l][t]};
-          end
+      for (int t = 0; t < NumLinkTags; t++) begin
+        offered[l][t] = ctl.tx_valid[l][t];
+      end
+    end
+
+    // Pick the oldest control beat, held or else from this cycle
+    always_comb begin
+      tag_vec_t pending;
+      from_held[l] = held_q[l] != '0;
+      pending = from_held[l] ? held_q[l] : offered[l];
+      ctl_any[l] = pending != '0;
+      ctl_sel[l] = pending & ~(pending - 1'b1);
+      ctl_tag[l] = '0;
+      ctl_head[l] = '0;
+      for (int t = 0; t < NumLinkTags; t++) begin
+        if (ctl_sel[l][t]) begin
+          ctl_tag[l]  = link_tag_t'(t);
+          ctl_head[l] = from_held[l] ? held_beat_q[l][t] : ctl.tx_beat[l][t];
         end
       end
     end
 
-    // Reports go first, and a HELLO received empties the queue before it can
-    // send its head
+    // Reports go first, and a HELLO received empties the held beats before
+    // the head can leave
     assign ctl_pop[l] = ctl_any[l] && !report_any[l] && !hello_load && !rx_hello_q[l];
 
     assign ctl_beat[l] = control_beat(
-        ctl_head[l].beat.kind, ctl_head[l].tag, ctl_head[l].beat.epoch, ctl_head[l].beat.value
+        ctl_head[l].kind, ctl_tag[l], ctl_head[l].epoch, ctl_head[l].value
     );
 
-    // Shift out the head, then append this cycle's beats in tag order
-    always_comb begin
-      logic   bypass;
-      level_t slot;
-      queue_next[l] = queue_q[l];
-      bypass = ctl_pop[l] && level_q[l] == '0;
-      slot = level_q[l];
-      if (ctl_pop[l] && level_q[l] != '0) begin
-        for (int i = 0; i < LinkQueueDepth - 1; i++) begin
-          queue_next[l][i] = queue_q[l][i+1];
-        end
-        slot = level_q[l] - 1'b1;
-      end
-      for (int t = 0; t < NumLinkTags; t++) begin
-        if (ctl.tx_valid[l][t]) begin
-          if (bypass) begin
-            bypass = 1'b0;
-          end else begin
-            if (slot < level_t'(LinkQueueDepth)) begin
-              queue_next[l][slot[LevelW-2:0]] = '{tag: link_tag_t'(t), beat: ctl.tx_beat[l][t]};
-            end
-            slot = slot + 1'b1;
-          end
-        end
-      end
-      level_next[l] = rx_hello_q[l] ? '0 : slot;
-    end
+    // Keep what did not leave
+    assign held_next[l] = (held_q[l] | offered[l]) & ~(ctl_pop[l] ? ctl_sel[l] : '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        level_q[l] <= '0;
-        for (int i = 0; i < LinkQueueDepth; i++) begin
-          queue_q[l][i] <= '0;
+        held_q[l] <= '0;
+        for (int t = 0; t < NumLinkTags; t++) begin
+          held_beat_q[l][t] <= '0;
         end
       end else begin
-        level_q[l] <= level_next[l];
-        queue_q[l] <= queue_next[l];
+        held_q[l] <= rx_hello_q[l] ? '0 : held_next[l];
+        for (int t = 0; t < NumLinkTags; t++) begin
+          if (offered[l][t]) begin
+            held_beat_q[l][t] <= ctl.tx_beat[l][t];
+          end
+        end
       end
     end
 

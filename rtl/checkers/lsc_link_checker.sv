@@ -3,25 +3,25 @@
 module lsc_link_checker
   import lsc_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    east_tx_valid,
-    input logic         [                    31:0] east_tx_data,
-    input logic                                    east_rx_valid,
-    input logic         [                    31:0] east_rx_data,
-    input logic                                    west_tx_valid,
-    input logic         [                    31:0] west_tx_data,
-    input logic                                    west_rx_valid,
-    input logic         [                    31:0] west_rx_data,
-    input logic                                    ctl_tx_valid [NumLinks][NumLinkTags],
-    input link_report_t                            tx_report    [NumLinks][NumLinkTags],
-    input logic                                    rx_valid     [NumLinks],
-    input link_report_t                            rx_report    [NumLinks][NumLinkTags],
-    input logic                                    ctl_hello    [NumLinks],
-    input logic                                    rep_hello    [NumLinks],
-    input logic         [$clog2(LinkQueueDepth):0] queue_level  [NumLinks],
-    input logic                                    queue_pop    [NumLinks],
-    input logic         [            NumLinks-1:0] link_error
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           east_tx_valid,
+    input logic         [           31:0] east_tx_data,
+    input logic                           east_rx_valid,
+    input logic         [           31:0] east_rx_data,
+    input logic                           west_tx_valid,
+    input logic         [           31:0] west_tx_data,
+    input logic                           west_rx_valid,
+    input logic         [           31:0] west_rx_data,
+    input logic                           ctl_tx_valid [NumLinks][NumLinkTags],
+    input link_report_t                   tx_report    [NumLinks][NumLinkTags],
+    input logic                           rx_valid     [NumLinks],
+    input link_report_t                   rx_report    [NumLinks][NumLinkTags],
+    input logic                           ctl_hello    [NumLinks],
+    input logic                           rep_hello    [NumLinks],
+    input logic         [NumLinkTags-1:0] queue_held   [NumLinks],
+    input logic                           queue_pop    [NumLinks],
+    input logic         [   NumLinks-1:0] link_error
 );
 
   localparam int unsigned LevelW = $clog2(LinkQueueDepth) + 1;
@@ -86,7 +86,7 @@ module lsc_link_checker
       report_any[l] = 1'b0;
       report_beat[l] = '0;
       push_any[l] = 1'b0;
-      queue_need[l] = (LevelW + 1)'(queue_level[l]) - (LevelW + 1)'(queue_pop[l]);
+      queue_need[l] = (LevelW + 1)'($countones(queue_held[l])) - (LevelW + 1)'(queue_pop[l]);
       report_decoded[l] = 1'b0;
       for (int t = 0; t < NumLinkTags; t++) begin
         if (tx_report[l][t].valid) begin
@@ -118,6 +118,12 @@ module lsc_link_checker
         queue_need[l] <= (LevelW + 1)'(LinkQueueDepth))
     else $error("link %0d: control queue overflow", l);
 
+    // Offer control beats only once the last decision's beats have left,
+    // because the endpoint sends held beats in tag order
+    a_queue_drained :
+    assert property (@(posedge clk) disable iff (!rst_n) push_any[l] |-> queue_held[l] == '0)
+    else $error("link %0d: control beat offered while an older one is still held", l);
+
     // Send a report in the next cycle, whatever is queued
     a_report_first :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,7 +147,7 @@ module lsc_link_checker
 
     // Empty the control queue at a HELLO, which decides nothing on the link
     a_hello_flush :
-    assert property (@(posedge clk) disable iff (!rst_n) ctl_hello[l] |=> queue_level[l] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) ctl_hello[l] |=> queue_held[l] == '0)
     else $error("link %0d: control queue not emptied by HELLO", l);
 
     a_hello_no_beat :
@@ -179,7 +185,7 @@ bind lsc_link lsc_link_checker u_checker (
     .rx_report    (rep.rx_report),
     .ctl_hello    (ctl.hello),
     .rep_hello    (rep.hello),
-    .queue_level  (level_q),
+    .queue_held   (held_q),
     .queue_pop    (ctl_pop),
     .link_error   (events.link_error)
 );
