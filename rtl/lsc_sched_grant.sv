@@ -105,6 +105,13 @@ module lsc_sched_grant
 
   // Phase-0 grant
   logic         [ CountBits-1:0] port          [NumPatches];
+  logic         [    NumCtx-1:0] late_free     [NumPatches];
+  logic         [    NumCtx : 0] room          [NumPatches];
+  entry_t                        port_entry    [NumPatches] [NumCtx+1];
+  logic         [    NumCtx : 0] late_count    [NumPatches];
+  logic         [NumPatches-1:0] entry_ok;
+  entry_t                        grant_idx     [NumPatches];
+  logic         [NumPatches-1:0] link_cand;
   logic         [NumPatches-1:0] grant;
   logic         [NumPatches-1:0] grant_local;
   logic         [NumPatches-1:0] grant_link;
@@ -211,22 +218,49 @@ module lsc_sched_grant
       .retire_id    (retire_id)
   );
 
+  // Work out, from registers alone, whether each request still finds a free
+  // entry and which entry it takes for every number of older late takers.
+  // Only the count of late takers whose context is free now then selects
+  // among them, which keeps the adder and the compare off the phase-0 path.
+  always_comb begin
+    for (int i = 0; i < NumPatches; i++) begin
+      for (int n = 0; n <= NumCtx; n++) begin
+        logic [CountBits-1:0] slot;
+        slot = older_sure[i] + CountBits'(n);
+        room[i][n] = (EntryW + 1)'(slot) < alloc.free_count;
+        port_entry[i][n] = alloc.free_idx[slot[PortW-1:0]];
+      end
+    end
+  end
+
+  // Count the older late takers whose context is free in this cycle
+  always_comb begin
+    for (int i = 0; i < NumPatches; i++) begin
+      logic [CountBits-1:0] count;
+      late_free[i] = older_late[i] & ctx_free;
+      count = CountBits'($countones(late_free[i]));
+      port[i] = older_sure[i] + count;
+      for (int n = 0; n <= NumCtx; n++) begin
+        late_count[i][n] = count == CountBits'(n);
+      end
+    end
+  end
+
   // Grant at the boundary. The requests were ranked in the cycle before, so
   // only a context freed since then, the free entry count and a HELLO of this
   // cycle remain. Such a HELLO withdraws the link's requests, but they still
   // count against the entries of younger requests, to keep this stage short.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
-      logic [CountBits-1:0] count;
       logic ok;
       logic masked;
-      count = older_sure[i];
-      for (int c = 0; c < NumCtx; c++) begin
-        if (older_late[i][c] && ctx_free[c]) begin
-          count += 1'b1;
+      entry_ok[i]  = |(room[i] & late_count[i]);
+      grant_idx[i] = '0;
+      for (int n = 0; n <= NumCtx; n++) begin
+        if (late_count[i][n]) begin
+          grant_idx[i] = port_entry[i][n];
         end
       end
-      port[i] = count;
       masked = linked[i] && hello[instr[i].link_west];
       ok = (sure[i] || (late[i] && ctx_free[instr[i].ctx])) && !masked;
       // A cross-instance request counts every older late candidate as taking
@@ -234,14 +268,18 @@ module lsc_sched_grant
       // on its way to the link endpoint.
       grant_link[i] = boundary && linked[i] && sure[i] && !hello[instr[i].link_west] &&
           (!needs_entry[i] || (EntryW + 1)'(older_all[i]) < alloc.free_count);
-      grant[i] = linked[i] ? grant_link[i] :
-          boundary && ok && (!needs_entry[i] || (EntryW + 1)'(port[i]) < alloc.free_count);
+      grant[i] = linked[i] ? grant_link[i] : boundary && ok && (!needs_entry[i] || entry_ok[i]);
       grant_local[i] = grant[i] && !linked[i];
     end
   end
 
-  // Hand linked-instance grants to the pairings
+  // Hand linked-instance grants to the pairings. At most one request per
+  // pairing is a candidate, so the fields are taken from the candidate and
+  // only the strobes wait for the grant.
   always_comb begin
+    for (int i = 0; i < NumPatches; i++) begin
+      link_cand[i] = linked[i] && sure[i];
+    end
     for (int k = 0; k < NumPairs; k++) begin
       grant_reserve[k] = 1'b0;
       grant_go[k] = 1'b0;
@@ -253,16 +291,16 @@ module lsc_sched_grant
       grant_id[k] = '0;
       grant_entry[k] = '0;
       for (int i = 0; i < NumPatches; i++) begin
-        if (grant_link[i] && pair_of(instr[i].link_west, instr[i].tag) == pair_t'(k)) begin
-          grant_reserve[k] = kind_reserve[i];
-          grant_go[k] = kind_go[i];
-          grant_split_go[k] = kind_split_go[i];
-          grant_split[k] = kind_split[i];
+        if (link_cand[i] && pair_of(instr[i].link_west, instr[i].tag) == pair_t'(k)) begin
+          grant_reserve[k] = grant_link[i] && kind_reserve[i];
+          grant_go[k] = grant_link[i] && kind_go[i];
+          grant_split_go[k] = grant_link[i] && kind_split_go[i];
+          grant_split[k] = grant_link[i] && kind_split[i];
           grant_patch[k] = patch_t'(i);
           grant_ctx[k] = instr[i].ctx;
           grant_xx[k] = instr[i].opcode == OpMergeXx;
           grant_id[k] = instr[i].op_id;
-          grant_entry[k] = alloc.free_idx[port[i][PortW-1:0]];
+          grant_entry[k] = grant_idx[i];
         end
       end
     end
@@ -476,28 +514,28 @@ module lsc_sched_grant
   // Plan each context's next round
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      logic split_start;
-      logic [PortW-1:0] split_port;
+      logic   split_start;
+      entry_t split_entry;
       op_id_t split_id;
       mode_next[c] = CtxNone;
       ctx_left_next[c] = '0;
       plan_next[c] = '0;
       link_next[c] = '0;
       split_start = 1'b0;
-      split_port = '0;
+      split_entry = '0;
       split_id = '0;
       ctx_start[c] = 1'b0;
       for (int i = 0; i < NumPatches; i++) begin
         if (take_sel[c][i] && grant[i]) begin
           mode_next[c] = (instr[i].opcode == OpMeasure) ? CtxMeasure : CtxMerge;
           ctx_left_next[c] = length[i] - 1'b1;
-          plan_next[c].entry = alloc.free_idx[port[i][PortW-1:0]];
+          plan_next[c].entry = grant_idx[i];
           plan_next[c].op_id = instr[i].op_id;
           plan_next[c].last_round = instr[i].opcode == OpMeasure || length[i] == dist_t'(1);
         end
         if (split_sel[c][i] && grant_local[i]) begin
           split_start = 1'b1;
-          split_port = port[i][PortW-1:0];
+          split_entry = grant_idx[i];
           split_id = instr[i].op_id;
         end
       end
@@ -529,7 +567,7 @@ module lsc_sched_grant
         if (split_start) begin
           mode_next[c] = CtxSplit;
           plan_next[c].entry_valid = 1'b1;
-          plan_next[c].entry = alloc.free_idx[split_port];
+          plan_next[c].entry = split_entry;
           plan_next[c].op_id = split_id;
           plan_next[c].parity_round = 1'b1;
           plan_next[c].last_round = 1'b1;
