@@ -175,11 +175,13 @@ module lsc_commit
 
   assign commit_vec = (|rec_ready) ? rec_ready : ready_first;
 
-  // Take a retire only in a cycle with no regular commit
+  // Take a retire only in a cycle with no regular commit. A final record in
+  // the record stage may commit, so it holds the retire off too. This keeps
+  // the record match off the path into the scheduler's queues.
   logic       retire_take;
   entry_vec_t retire_vec;
 
-  assign alloc.retire_ready = ready_q && rst_n && !(|commit_vec);
+  assign alloc.retire_ready = ready_q && rst_n && !(|ready_held) && !(rec_valid && rec_final);
   assign retire_take = alloc.retire_valid && alloc.retire_ready;
 
   always_comb begin
@@ -189,28 +191,59 @@ module lsc_commit
     end
   end
 
-  // Select the committed entry
+  // Select the committed entry. The fields of the oldest held entry and of
+  // the record's own entry are read from flops, and only the record's commit
+  // picks between them.
+  logic       rec_commit;
+  commit_t    held_commit;
+  frame_upd_t held_upd;
+  commit_t    rec_commit_data;
+  frame_upd_t rec_upd;
   commit_t    commit_next;
   frame_upd_t upd_next;
-  logic       outcome_next;
+
+  assign rec_commit = |rec_ready;
 
   always_comb begin
-    commit_next  = '0;
-    upd_next     = '0;
-    outcome_next = 1'b0;
+    logic outcome;
+    outcome = 1'b0;
+    held_commit = '0;
+    held_upd = '0;
     for (int e = 0; e < CommitEntries; e++) begin
-      if (commit_vec[e]) begin
-        outcome_next           = ent_par_value[e] ^ time_now[e];
-        commit_next.op_id      = ent_op_id[e];
-        commit_next.outcome    = outcome_next;
-        commit_next.unreliable = ent_unreliable[e];
-        commit_next.round      = ent_par_round[e];
-        upd_next.patch         = ent_target[e];
-        upd_next.pauli         = (outcome_next ? ent_pauli[e] : PauliI) ^ flip_now[e];
-        upd_next.xform         = ent_xform[e];
+      if (ready_first[e]) begin
+        outcome                = ent_par_value[e] ^ ent_time[e];
+        held_commit.op_id      = ent_op_id[e];
+        held_commit.outcome    = outcome;
+        held_commit.unreliable = ent_unreliable[e];
+        held_commit.round      = ent_par_round[e];
+        held_upd.patch         = ent_target[e];
+        held_upd.pauli         = (outcome ? ent_pauli[e] : PauliI) ^ ent_flip[e];
+        held_upd.xform         = ent_xform[e];
       end
     end
   end
+
+  always_comb begin
+    logic outcome;
+    outcome = 1'b0;
+    rec_commit_data = '0;
+    rec_upd = '0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      if (rec_hit[e]) begin
+        outcome                    = ent_par_value[e] ^ ent_time[e] ^ rec_time;
+        rec_commit_data.op_id      = ent_op_id[e];
+        rec_commit_data.outcome    = outcome;
+        rec_commit_data.unreliable = ent_unreliable[e];
+        rec_commit_data.round      = ent_par_round[e];
+        rec_upd.patch              = ent_target[e];
+        rec_upd.pauli              = (outcome ? ent_pauli[e] : PauliI) ^ ent_flip[e] ^ rec_flip;
+        rec_upd.xform              = ent_xform[e];
+      end
+    end
+  end
+
+  assign commit_next = rec_commit ? rec_commit_data : held_commit;
+  assign upd_next    = rec_commit ? rec_upd : held_upd;
 
   // Commit a retired ID with outcome 0, unreliable, in the current round
   logic    commit_any;
@@ -323,32 +356,66 @@ module lsc_commit
   end
 
   // Count free entries and list the first four
-  entry_vec_t            free_next;
-  logic       [EntryW:0] free_rank       [CommitEntries];
+  entry_vec_t            base_free;
+  logic       [EntryW:0] base_rank       [CommitEntries];
+  logic       [EntryW:0] base_count;
+  entry_t                base_idx        [   AllocPorts];
+  entry_vec_t            freed;
+  logic                  freed_any;
+  logic       [EntryW:0] freed_rank;
+  entry_t                freed_idx;
   logic       [EntryW:0] free_count_next;
   entry_t                free_idx_next   [   AllocPorts];
 
-  // Count a retired entry free one cycle late, so that the free list does
-  // not wait on the retire handshake, which itself waits on the commit select.
-  assign free_next = ~valid_kept;
+  // List the entries that are free without this cycle's commit first, then
+  // slot the committed entry in at its rank. The ranks are counted from flops
+  // alone, so the commit select only steers a short merge. A retired entry
+  // counts free one cycle late, so that the free list does not wait on the
+  // retire handshake.
+  assign base_free = ~(alloc_hit | ent_valid);
+  assign freed = commit_vec & ~alloc_hit;
 
-  // Rank each free entry by the free entries below it, so that the list is
-  // a flat select rather than a chain of four priority encoders.
   always_comb begin
     for (int e = 0; e < CommitEntries; e++) begin
-      free_rank[e] = (EntryW + 1)'($countones(free_next & entry_vec_t'((1 << e) - 1)));
+      base_rank[e] = (EntryW + 1)'($countones(base_free & entry_vec_t'((1 << e) - 1)));
     end
   end
 
-  assign free_count_next = free_rank[CommitEntries-1] + (EntryW + 1)'(free_next[CommitEntries-1]);
+  assign base_count = base_rank[CommitEntries-1] + (EntryW + 1)'(base_free[CommitEntries-1]);
 
   always_comb begin
     for (int k = 0; k < AllocPorts; k++) begin
-      free_idx_next[k] = '0;
+      base_idx[k] = '0;
       for (int e = 0; e < CommitEntries; e++) begin
-        if (free_next[e] && (free_rank[e] == (EntryW + 1)'(k))) begin
-          free_idx_next[k] |= entry_t'(e);
+        if (base_free[e] && (base_rank[e] == (EntryW + 1)'(k))) begin
+          base_idx[k] |= entry_t'(e);
         end
+      end
+    end
+  end
+
+  always_comb begin
+    freed_any  = |freed;
+    freed_rank = '0;
+    freed_idx  = '0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      if (freed[e]) begin
+        freed_rank |= base_rank[e];
+        freed_idx |= entry_t'(e);
+      end
+    end
+  end
+
+  // Merge the committed entry into the list
+  always_comb begin
+    free_count_next  = base_count + (EntryW + 1)'(freed_any);
+    free_idx_next[0] = (freed_any && freed_rank == '0) ? freed_idx : base_idx[0];
+    for (int k = 1; k < AllocPorts; k++) begin
+      free_idx_next[k] = base_idx[k];
+      if (freed_any && freed_rank == (EntryW + 1)'(k)) begin
+        free_idx_next[k] = freed_idx;
+      end else if (freed_any && freed_rank < (EntryW + 1)'(k)) begin
+        free_idx_next[k] = base_idx[k-1];
       end
     end
   end

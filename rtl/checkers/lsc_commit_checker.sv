@@ -65,6 +65,7 @@ module lsc_commit_checker
   logic                 retire_id_live;
   logic   [        1:0] up_cycles;
   logic                 retired_q;
+  logic                 final_staged;
   op_id_t               retired_id;
   round_t               retired_round;
 
@@ -88,6 +89,15 @@ module lsc_commit_checker
     end
   end
 
+  // Note a final record on its way to the match
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_staged <= 1'b0;
+    end else begin
+      final_staged <= cor_tvalid && cor_tready && cor_tdata[RecFinalBit];
+    end
+  end
+
   always_ff @(posedge clk) begin
     retire_fields_q <= retire_fields;
     retired_id    <= retire_id;
@@ -100,8 +110,12 @@ module lsc_commit_checker
   a_retire_ready_low_after_reset :
   assert property (@(posedge clk) rst_n && !up_cycles[0] |-> !retire_ready);
 
+  a_retire_apart :
+  assert property (@(posedge clk) rst_n && retire_ready |-> !regular_valid);
+
   a_retire_ready_when_free :
-  assert property (@(posedge clk) rst_n && up_cycles[1] |-> retire_ready == !regular_valid);
+  assert property (@(posedge clk) rst_n && up_cycles[1] && !regular_valid && !final_staged
+      |-> retire_ready);
 
   a_retire_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
