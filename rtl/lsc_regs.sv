@@ -154,6 +154,9 @@ module lsc_regs
   logic                             error;
   logic                             push;
   logic                             refused;
+  logic                             refused_q;
+  logic                             setup_q;
+  logic             [         31:0] push_hi;
 
   // Register state
   logic                             sync_en_q;
@@ -262,10 +265,16 @@ module lsc_regs
     end
   end
 
+  // Merge an INSTR_HI write into the held half in the setup phase too, so
+  // that the pushed instruction leaves a register on its way through the
+  // push checks
   always_ff @(posedge clk) begin
     if (setup) begin
       wdata <= pwdata;
       strb  <= pstrb;
+      for (int b = 0; b < 4; b++) begin
+        push_hi[8*b+:8] <= pstrb[b] ? pwdata[8*b+:8] : instr_hi_q[8*b+:8];
+      end
     end
   end
 
@@ -388,7 +397,20 @@ module lsc_regs
     endcase
   end
 
-  assign push = write && reg_sel == RegInstrHi;
+  // Push in the cycle after the setup phase, which is always the access
+  // phase and never waits, since a setup phase out of reset leaves ready
+  // high. Taking it from a register keeps psel, penable and the reset tree
+  // off the push checks. A push in the first cycle of reset is cleared with
+  // everything it wrote.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= setup;
+    end
+  end
+
+  assign push = setup_q && request_write && reg_sel == RegInstrHi;
   assign refused = push && !ctrl.push_ok;
   assign error = reg_sel == RegNone || (write && (read_only || range_error)) || refused;
 
@@ -460,7 +482,7 @@ module lsc_regs
   assign ctrl.link_timeout = link_timeout_q;
   assign ctrl.patch = patch_q;
   assign ctrl.push_valid = push;
-  assign ctrl.push_instr = {instr_hi_new, instr_lo_q};
+  assign ctrl.push_instr = {push_hi, instr_lo_q};
 
   // Map window
   assign mapwin.wr_valid = write && reg_sel == RegMap;
@@ -512,11 +534,22 @@ module lsc_regs
     counter_inc[CntRoundLost] = inc_t'(events.lost_round) + inc_t'(events.sched_skip);
     counter_inc[CntDecoderErr] = inc_t'(events.decoder_error);
     counter_inc[CntSyncErr] = inc_t'(events.sync_error);
-    counter_inc[CntPushRefused] = inc_t'(refused);
+    counter_inc[CntPushRefused] = inc_t'(refused_q);
     counter_inc[CntMapConflict] = inc_t'(conflict_rise);
     counter_inc[CntLinkErr] = inc_t'(events.sched_link_error) + inc_t'(events.parity_link_error);
     for (int l = 0; l < NumLinks; l++) begin
       counter_inc[CntLinkErr] += inc_t'(events.link_error[l]);
+    end
+  end
+
+  // Count a refused push one cycle late, which keeps the push checks off the
+  // counter's carry chain. The cycle after an access is never an access, so a
+  // clear never drops this increment.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refused_q <= 1'b0;
+    end else begin
+      refused_q <= refused;
     end
   end
 
