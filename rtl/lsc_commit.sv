@@ -177,11 +177,12 @@ module lsc_commit
 
   // Take a retire only in a cycle with no regular commit. A final record in
   // the record stage may commit, so it holds the retire off too. This keeps
-  // the record match off the path into the scheduler's queues.
+  // the record match off the path into the scheduler's queues. A retire
+  // taken in the first cycle of reset is cleared with both units.
   logic       retire_take;
   entry_vec_t retire_vec;
 
-  assign alloc.retire_ready = ready_q && rst_n && !(|ready_held) && !(rec_valid && rec_final);
+  assign alloc.retire_ready = ready_q && !(|ready_held) && !(rec_valid && rec_final);
   assign retire_take = alloc.retire_valid && alloc.retire_ready;
 
   always_comb begin
@@ -369,11 +370,13 @@ module lsc_commit
 
   // List the entries that are free without this cycle's commit first, then
   // slot the committed entry in at its rank. The ranks are counted from flops
-  // alone, so the commit select only steers a short merge. A retired entry
+  // alone, so the commit select only steers a short merge. An entry taken in
+  // phase 1 leaves the list one cycle late, which the grant never sees,
+  // because it reads the list in the phase-0 cycle alone. A retired entry
   // counts free one cycle late, so that the free list does not wait on the
   // retire handshake.
-  assign base_free = ~(alloc_hit | ent_valid);
-  assign freed = commit_vec & ~alloc_hit;
+  assign base_free = ~ent_valid;
+  assign freed = commit_vec;
 
   always_comb begin
     for (int e = 0; e < CommitEntries; e++) begin

@@ -104,9 +104,6 @@ module lsc_commit_checker
     retired_round <= round;
   end
 
-  a_retire_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !retire_ready);
-
   a_retire_ready_low_after_reset :
   assert property (@(posedge clk) rst_n && !up_cycles[0] |-> !retire_ready);
 
@@ -308,14 +305,32 @@ module lsc_commit_checker
       commit_valid && !retired_q |-> (commit_hit & ~(got_par & got_end)) == '0
       && (commit_hit & ~(got_final | (rec_final[RecordStages-1] ? take_hit : '0))) == '0);
 
-  // Allocation and free list
+  // Allocation and free list. An allocation reaches the list one cycle late.
+  logic alloc_any;
+  logic alloc_any_q;
+
+  always_comb begin
+    alloc_any = 1'b0;
+    for (int k = 0; k < NumCtx; k++) begin
+      alloc_any |= alloc_valid[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_any_q <= 1'b0;
+    end else begin
+      alloc_any_q <= alloc_any;
+    end
+  end
+
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count == free_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_any_q |-> free_count == free_expected);
 
   for (genvar k = 0; k < NumCtx; k++) begin : g_port
     a_free_idx :
     assert property (@(posedge clk) disable iff (!rst_n)
-        k < free_count |-> free_idx[k] == free_idx_expected[k]);
+        !alloc_any_q && k < free_count |-> free_idx[k] == free_idx_expected[k]);
 
     a_alloc_free_entry :
     assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> !held[alloc_entry[k]]);
