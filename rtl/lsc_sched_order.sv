@@ -32,12 +32,18 @@ module lsc_sched_order
   logic   push_taker;
   logic   push_cross;
   order_t started_tag_next[NumPairs];
+  order_t queued_now      [NumPairs];
+  order_t queued_after    [NumPairs];
 
+  // Count the queued merges of each tag with and without a leave in this
+  // cycle, because the leave comes late from the grant
   always_comb begin
     push_taker = push_valid && takes_ctx(push_opcode);
     push_cross = push_taker && is_cross(push_opcode, push_role);
     for (int k = 0; k < NumPairs; k++) begin
       started_tag_next[k] = started_tag[k] + order_t'(leave_tag[k]);
+      queued_now[k] = pushed_tag[k] - started_tag[k];
+      queued_after[k] = queued_now[k] - 1'b1;
       marked[k] = marked_left[k] != '0;
     end
   end
@@ -84,7 +90,7 @@ module lsc_sched_order
         end
         started_tag[k] <= started_tag_next[k];
         if (hello[k/NumLinkTags]) begin
-          marked_left[k] <= pushed_tag[k] - started_tag_next[k];
+          marked_left[k] <= leave_tag[k] ? queued_after[k] : queued_now[k];
         end else if (leave_tag[k] && marked[k]) begin
           marked_left[k] <= marked_left[k] - 1'b1;
         end
@@ -97,7 +103,8 @@ module lsc_sched_order
     for (int l = 0; l < NumLinks; l++) begin
       hello_marks[l] = 1'b0;
       for (int t = 0; t < NumLinkTags; t++) begin
-        hello_marks[l] |= hello[l] && pushed_tag[l*NumLinkTags+t] != started_tag_next[l*NumLinkTags+t];
+        hello_marks[l] |= hello[l] && (leave_tag[l*NumLinkTags+t] ?
+            queued_after[l*NumLinkTags+t] != '0 : queued_now[l*NumLinkTags+t] != '0);
       end
     end
   end
