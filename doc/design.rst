@@ -332,16 +332,31 @@ count. One withdrawn by a HELLO in
 the phase-0 cycle itself still counts, so a younger request can then wait a
 round although an entry was free.
 
+The grant works out ahead of the phase-0 cycle, for every possible number of
+older late takers, whether a request still finds a free entry and which entry
+it takes, so the contexts freed in the phase-0 cycle only select among these.
+A cross-instance grant takes its fields from its candidate, at most one per
+pairing, and only its strobes wait for the grant. The link endpoint holds the
+control beats of a decision in one register per tag and sends them lowest tag
+first in cycles without a report. This keeps the order of a queue because
+every beat of a decision has left before the next decision, which the link
+checker asserts.
+
 Commit and feed-forward
 -----------------------
 
 ``alloc`` carries the free entry count and the first four free entries, both
 registered. The scheduler grants against the values of the phase-0 cycle and
 pulses ``alloc.valid`` in phase 1 with the entry it chose. The commit unit
-records the target patch's transform in that cycle.
+records the target patch's transform in that cycle. An entry taken in phase 1
+still shows as free in phase 2, one cycle longer than its own state, because
+the list is counted from the entries' flops alone and is read only in the
+phase-0 cycle.
 
 A correction record accepted at edge 0 is matched and, if its entry is
 complete, committed at edge 1. ``commit_bus`` is valid in the following cycle.
+The feed-forward unit decides and selects in that cycle and registers the issue
+beat at edge 2. The frame applies the commit's update at edge 2.
 
 The scheduler retires a cross-instance operation that was cancelled before
 it ran through ``alloc.retire_*``. A retire is taken in a cycle in which
@@ -352,12 +367,15 @@ the outcome log takes it too. A retire makes no frame update. If
 ``retire_entry_valid`` is set, the commit entry ``retire_entry`` is freed at
 the same edge without waiting for its records, and a later record for that ID
 is dropped with the decoder error. The entry shows in ``alloc.free_count`` and
-``alloc.free_idx`` one cycle later than an entry freed by a regular commit. ``retire_ready`` is low in reset, in the
-first cycle after it, and in every cycle in which a regular commit takes the
-broadcast, so a retire never collides with one. The scheduler must hold
-``retire_valid`` and the retire fields until the retire is taken.
-The feed-forward unit decides and selects in that cycle and registers the issue
-beat at edge 2. The frame applies the commit's update at edge 2.
+``alloc.free_idx`` one cycle later than an entry freed by a regular commit.
+The scheduler must hold ``retire_valid`` and the retire fields until the
+retire is taken.
+
+``retire_ready`` is low in the first cycle after reset, in every cycle in
+which a complete entry waits to commit, and in the cycle after a final record
+is accepted, so a retire never collides with a regular commit. It can be high
+in the first cycle of reset, and a retire taken then is cleared with both
+units.
 
 The scheduler arms conditionals in the cycle in which they become eligible,
 every patch at once. A Pauli conditional is eligible once it heads its queue
@@ -384,8 +402,10 @@ Push
 ----
 
 A push reaches the scheduler in the APB access cycle of the ``INSTR_HI``
-write. The scheduler, the outcome table lookup and the feed-forward unit answer
-in the same cycle, and ``push_ok`` gives ``pslverr``. ``cond.push_accept`` and
+write. The register file merges the written bytes into the instruction and
+marks the push in the setup phase, so the push leaves registers rather than
+the bus inputs. The scheduler, the outcome table lookup and the feed-forward
+unit answer in the access cycle, and ``push_ok`` gives ``pslverr``. ``cond.push_accept`` and
 ``otab.set_valid`` pulse in that cycle for an accepted push. The outcome table
 takes a commit at the commit edge, a cycle ahead of ``commit_bus``, so a
 conditional pushed while ``commit_bus`` carries one of its IDs finds that
