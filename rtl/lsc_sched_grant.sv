@@ -112,6 +112,10 @@ module lsc_sched_grant
   logic         [NumPatches-1:0] entry_ok;
   entry_t                        grant_idx     [NumPatches];
   logic         [NumPatches-1:0] link_cand;
+  logic         [NumPatches-1:0] claim         [    NumCtx];
+  op_id_t                        claim_id      [    NumCtx];
+  patch_t                        claim_target  [    NumCtx];
+  pauli_t                        claim_pauli   [    NumCtx];
   logic         [NumPatches-1:0] grant;
   logic         [NumPatches-1:0] grant_local;
   logic         [NumPatches-1:0] grant_link;
@@ -274,7 +278,7 @@ module lsc_sched_grant
   end
 
   // Hand linked-instance grants to the pairings. At most one request per
-  // pairing is a candidate, so the fields are taken from the candidate and
+  // pairing is a candidate, so the fields are ORed from the candidate and
   // only the strobes wait for the grant.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
@@ -292,15 +296,15 @@ module lsc_sched_grant
       grant_entry[k] = '0;
       for (int i = 0; i < NumPatches; i++) begin
         if (link_cand[i] && pair_of(instr[i].link_west, instr[i].tag) == pair_t'(k)) begin
-          grant_reserve[k] = grant_link[i] && kind_reserve[i];
-          grant_go[k] = grant_link[i] && kind_go[i];
-          grant_split_go[k] = grant_link[i] && kind_split_go[i];
-          grant_split[k] = grant_link[i] && kind_split[i];
-          grant_patch[k] = patch_t'(i);
-          grant_ctx[k] = instr[i].ctx;
-          grant_xx[k] = instr[i].opcode == OpMergeXx;
-          grant_id[k] = instr[i].op_id;
-          grant_entry[k] = grant_idx[i];
+          grant_reserve[k] |= grant_link[i] && kind_reserve[i];
+          grant_go[k] |= grant_link[i] && kind_go[i];
+          grant_split_go[k] |= grant_link[i] && kind_split_go[i];
+          grant_split[k] |= grant_link[i] && kind_split[i];
+          grant_patch[k] |= patch_t'(i);
+          grant_ctx[k] |= instr[i].ctx;
+          grant_xx[k] |= instr[i].opcode == OpMergeXx;
+          grant_id[k] |= instr[i].op_id;
+          grant_entry[k] |= grant_idx[i];
         end
       end
     end
@@ -517,6 +521,12 @@ module lsc_sched_grant
       logic   split_start;
       entry_t split_entry;
       op_id_t split_id;
+      logic   take_grant;
+      logic   take_measure;
+      dist_t  take_left;
+      entry_t take_entry;
+      op_id_t take_id;
+      logic   take_last;
       mode_next[c] = CtxNone;
       ctx_left_next[c] = '0;
       plan_next[c] = '0;
@@ -525,19 +535,35 @@ module lsc_sched_grant
       split_entry = '0;
       split_id = '0;
       ctx_start[c] = 1'b0;
+      // Take the fields of the one request that may claim the context, and
+      // let only its grant wait
+      take_grant = 1'b0;
+      take_measure = 1'b0;
+      take_left = '0;
+      take_entry = '0;
+      take_id = '0;
+      take_last = 1'b0;
       for (int i = 0; i < NumPatches; i++) begin
-        if (take_sel[c][i] && grant[i]) begin
-          mode_next[c] = (instr[i].opcode == OpMeasure) ? CtxMeasure : CtxMerge;
-          ctx_left_next[c] = length[i] - 1'b1;
-          plan_next[c].entry = grant_idx[i];
-          plan_next[c].op_id = instr[i].op_id;
-          plan_next[c].last_round = instr[i].opcode == OpMeasure || length[i] == dist_t'(1);
+        if (take_sel[c][i]) begin
+          take_grant |= grant[i];
+          take_measure |= instr[i].opcode == OpMeasure;
+          take_left |= length[i] - 1'b1;
+          take_entry |= grant_idx[i];
+          take_id |= instr[i].op_id;
+          take_last |= instr[i].opcode == OpMeasure || length[i] == dist_t'(1);
         end
-        if (split_sel[c][i] && grant_local[i]) begin
-          split_start = 1'b1;
-          split_entry = grant_idx[i];
-          split_id = instr[i].op_id;
+        if (split_sel[c][i]) begin
+          split_start |= grant_local[i];
+          split_entry |= grant_idx[i];
+          split_id |= instr[i].op_id;
         end
+      end
+      if (take_grant) begin
+        mode_next[c] = take_measure ? CtxMeasure : CtxMerge;
+        ctx_left_next[c] = take_left;
+        plan_next[c].entry = take_entry;
+        plan_next[c].op_id = take_id;
+        plan_next[c].last_round = take_last;
       end
       if (mode_next[c] != CtxNone) begin
         ctx_start[c] = 1'b1;
@@ -672,7 +698,24 @@ module lsc_sched_grant
     end
   end
 
-  // Claim commit entries in phase 1
+  // Claim commit entries in phase 1. Granted requests have ports of their
+  // own, so the fields of each port are ORed.
+  always_comb begin
+    for (int k = 0; k < NumCtx; k++) begin
+      claim_id[k] = '0;
+      claim_target[k] = '0;
+      claim_pauli[k] = PauliI;
+      for (int i = 0; i < NumPatches; i++) begin
+        claim[k][i] = grant[i] && needs_entry[i] && port[i] == CountBits'(k);
+        if (claim[k][i]) begin
+          claim_id[k] |= instr[i].op_id;
+          claim_target[k] |= instr[i].target;
+          claim_pauli[k] |= instr[i].pauli;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < NumCtx; k++) begin
@@ -685,14 +728,12 @@ module lsc_sched_grant
     end else begin
       for (int k = 0; k < NumCtx; k++) begin
         alloc.valid[k] <= 1'b0;
-        for (int i = 0; i < NumPatches; i++) begin
-          if (grant[i] && needs_entry[i] && port[i] == CountBits'(k)) begin
-            alloc.valid[k]  <= 1'b1;
-            alloc.entry[k]  <= alloc.free_idx[k];
-            alloc.op_id[k]  <= instr[i].op_id;
-            alloc.target[k] <= instr[i].target;
-            alloc.pauli[k]  <= instr[i].pauli;
-          end
+        if (claim[k] != '0) begin
+          alloc.valid[k]  <= 1'b1;
+          alloc.entry[k]  <= alloc.free_idx[k];
+          alloc.op_id[k]  <= claim_id[k];
+          alloc.target[k] <= claim_target[k];
+          alloc.pauli[k]  <= claim_pauli[k];
         end
       end
     end
