@@ -22,6 +22,7 @@ module lsc_commit
 
   localparam int unsigned AllocPorts = NumCtx;
   localparam int unsigned OtabPorts = 4;
+  localparam int unsigned OtabWritePorts = 2;
 
   typedef logic [CommitEntries-1:0] entry_vec_t;
 
@@ -153,14 +154,12 @@ module lsc_commit
   // Pick one ready entry, the one the record completes first
   entry_vec_t ready_held;
   entry_vec_t ready_first;
-  entry_vec_t rec_ready;
   entry_vec_t commit_vec;
 
   // Entries that were complete before this cycle come from flops alone, so
   // their priority select runs while the record match settles. The record's
   // own entry is never among them, since a record after a final is dropped.
   assign ready_held = ent_valid & ent_has_par & ent_has_end & ent_has_final;
-  assign rec_ready  = take_vec & ent_has_par & ent_has_end & {CommitEntries{rec_final}};
 
   always_comb begin
     entry_vec_t below;
@@ -173,7 +172,14 @@ module lsc_commit
     end
   end
 
-  assign commit_vec = (|rec_ready) ? rec_ready : ready_first;
+  // Commit the record's entry when the record completes it. The match is
+  // one-hot, because the IDs of held entries differ, so the completion test
+  // needs no take decision first.
+  logic rec_commit;
+
+  assign rec_commit = rec_valid && rec_session_ok && rec_final
+      && (|(rec_hit & ent_has_par & ent_has_end & ~ent_has_final));
+  assign commit_vec = rec_commit ? rec_hit : ready_first;
 
   // Take a retire only in a cycle with no regular commit. A final record in
   // the record stage may commit, so it holds the retire off too. This keeps
@@ -195,15 +201,12 @@ module lsc_commit
   // Select the committed entry. The fields of the oldest held entry and of
   // the record's own entry are read from flops, and only the record's commit
   // picks between them.
-  logic       rec_commit;
   commit_t    held_commit;
   frame_upd_t held_upd;
   commit_t    rec_commit_data;
   frame_upd_t rec_upd;
   commit_t    commit_next;
   frame_upd_t upd_next;
-
-  assign rec_commit = |rec_ready;
 
   always_comb begin
     logic outcome;
@@ -248,21 +251,18 @@ module lsc_commit
 
   // Commit a retired ID with outcome 0, unreliable, in the current round
   logic    commit_any;
+  commit_t retire_data;
   commit_t commit_data;
 
   assign commit_any = (|commit_vec) || retire_take;
 
-  always_comb begin
-    commit_data = commit_next;
-    if (retire_take) begin
-      commit_data = '{
+  assign retire_data = '{
           op_id: alloc.retire_op_id,
           outcome: 1'b0,
           unreliable: 1'b1,
           round: cadence.round
       };
-    end
-  end
+  assign commit_data = retire_take ? retire_data : commit_next;
 
   // Register the broadcast
   always_ff @(posedge clk) begin
@@ -446,21 +446,31 @@ module lsc_commit
   assign otab_id[2] = otab_cond.id[1];
   assign otab_id[3] = otab_regs.id[0];
 
+  // Write the record's commit through a port of its own, and a held entry's
+  // or a retire through the other, so that each row compares IDs that come
+  // from flops and only the late record commit picks the port
+  logic    otab_valid[OtabWritePorts];
+  commit_t otab_data [OtabWritePorts];
+
+  assign otab_valid[0] = rec_commit;
+  assign otab_data[0]  = rec_commit_data;
+  assign otab_valid[1] = ((|ready_held) && !rec_commit) || retire_take;
+  assign otab_data[1]  = retire_take ? retire_data : held_commit;
+
   // Update the table at the commit edge, so that a push in the next cycle finds
   // the ID free, a cycle ahead of the broadcast
   lsc_commit_otab #(
-      .ReadPorts(OtabPorts)
+      .ReadPorts (OtabPorts),
+      .WritePorts(OtabWritePorts)
   ) u_otab (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .set_valid        (otab_push.set_valid),
-      .set_id           (otab_push.set_id),
-      .commit_valid     (commit_any),
-      .commit_id        (commit_data.op_id),
-      .commit_outcome   (commit_data.outcome),
-      .commit_unreliable(commit_data.unreliable),
-      .rd_id            (otab_id),
-      .rd_row           (otab_row)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set_valid   (otab_push.set_valid),
+      .set_id      (otab_push.set_id),
+      .commit_valid(otab_valid),
+      .commit_data (otab_data),
+      .rd_id       (otab_id),
+      .rd_row      (otab_row)
   );
 
   // Only the scheduler's push port sets rows

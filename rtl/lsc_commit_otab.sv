@@ -3,23 +3,23 @@
 module lsc_commit_otab
   import lsc_pkg::*;
 #(
-    parameter int unsigned ReadPorts = 4
+    parameter int unsigned ReadPorts  = 4,
+    parameter int unsigned WritePorts = 2
 ) (
     input  logic      clk,
     input  logic      rst_n,
     input  logic      set_valid,
     input  op_id_t    set_id,
-    input  logic      commit_valid,
-    input  op_id_t    commit_id,
-    input  logic      commit_outcome,
-    input  logic      commit_unreliable,
-    input  op_id_t    rd_id            [ReadPorts],
-    output otab_row_t rd_row           [ReadPorts]
+    input  logic      commit_valid[WritePorts],
+    input  commit_t   commit_data [WritePorts],
+    input  op_id_t    rd_id       [ ReadPorts],
+    output otab_row_t rd_row      [ ReadPorts]
 );
 
   otab_row_t rows[NumOpIds];
 
-  // Update rows, a set winning over a commit
+  // Update rows, a set winning over a commit. At most one commit port is
+  // valid in a cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < NumOpIds; i++) begin
@@ -30,13 +30,17 @@ module lsc_commit_otab
         if (set_valid && (set_id == op_id_t'(i))) begin
           rows[i].in_flight <= 1'b1;
           rows[i].committed <= 1'b0;
-        end else if (commit_valid && (commit_id == op_id_t'(i))) begin
-          rows[i] <= '{
-              in_flight: 1'b0,
-              committed: 1'b1,
-              outcome: commit_outcome,
-              unreliable: commit_unreliable
-          };
+        end else begin
+          for (int w = 0; w < WritePorts; w++) begin
+            if (commit_valid[w] && (commit_data[w].op_id == op_id_t'(i))) begin
+              rows[i] <= '{
+                  in_flight: 1'b0,
+                  committed: 1'b1,
+                  outcome: commit_data[w].outcome,
+                  unreliable: commit_data[w].unreliable
+              };
+            end
+          end
         end
       end
     end
