@@ -48,6 +48,12 @@ set_design_rules -same_polarity
 read_rtl -top $arg(top) {*}$includes {*}$sources
 read_sdc $arg(sdc)
 
+# Aim for the setup margin, if one is given
+set margin [expr {[info exists arg(margin_sdc)] && $arg(margin_sdc) ne ""}]
+if {$margin} {
+    read_sdc $arg(margin_sdc)
+}
+
 # Build and write the netlist, keeping the stages for the equivalence check
 if {[info exists arg(stages)]} {
     file delete -force $arg(stages)
@@ -56,6 +62,11 @@ if {[info exists arg(stages)]} {
     synthesize
 }
 write_verilog $arg(netlist)
+
+# Time the netlist against the constraints alone
+if {$margin} {
+    read_sdc $arg(sdc)
+}
 
 # Report
 puts "==== results"

@@ -21,6 +21,7 @@ SYNTH = gatesyn --no-guess tools/synth.tcl \
 	top $(TOP) \
 	files $(RTL_LIST) \
 	sdc $(SDC) \
+	margin_sdc '$(SYNTH_MARGIN_SDC)' \
 	liberty $(SLOW_LIB) \
 	tech_lef $(TECH_LEF) \
 	dont_use '$(DONT_USE_CELLS)' \
