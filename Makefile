@@ -36,6 +36,8 @@ SG13G2_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SLOW_LIB = $(SG13G2_CELLS)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 TECH_LEF = $(SG13G2_CELLS)/lef/sg13g2_tech.lef
 SDC := syn/lsc_top.sdc
+# Read by synthesis alone, after the SDC, to aim for the layout's setup margin
+SYNTH_MARGIN_SDC := syn/lsc_top_margin.sdc
 # Keep synthesis off the cells that the stock IHP platform of the layout flow
 # refuses, so that the router never meets them.
 DONT_USE_CELLS := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
