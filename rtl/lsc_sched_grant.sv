@@ -402,19 +402,23 @@ module lsc_sched_grant
     end
   end
 
-  // Count takers leaving the queue for the order rule
+  // Count takers leaving the queue for the order rule. A cross-instance
+  // request leaves on its own grant, which comes from the short link terms,
+  // and a local one when its first patch starts.
   always_comb begin
     leave_ctx   = '0;
     leave_cross = '0;
     leave_tag   = '0;
     for (int x = 0; x < NumPatches; x++) begin
-      logic gone;
-      gone = (start[x] && instr[x].patch_a == patch_t'(x)) || (grant[x] && linked[x]);
-      if (gone && takes_ctx(instr[x].opcode)) begin
-        leave_ctx[instr[x].ctx] = 1'b1;
+      if (takes_ctx(instr[x].opcode)) begin
         if (linked[x]) begin
-          leave_cross[instr[x].ctx] = 1'b1;
-          leave_tag[pair_of(instr[x].link_west, instr[x].tag)] = 1'b1;
+          if (grant_link[x]) begin
+            leave_ctx[instr[x].ctx] = 1'b1;
+            leave_cross[instr[x].ctx] = 1'b1;
+            leave_tag[pair_of(instr[x].link_west, instr[x].tag)] = 1'b1;
+          end
+        end else if (start[x] && instr[x].patch_a == patch_t'(x)) begin
+          leave_ctx[instr[x].ctx] = 1'b1;
         end
       end
       if (retire_pop[x] && takes_ctx(head[x].instr.opcode)) begin
