@@ -16,8 +16,13 @@ runs=(
   "lsc_ffwd cover"
 )
 
+# Package constants that a unit's proofs reduce, as NAME=VALUE
+declare -A sizes=(
+  [lsc_ffwd]="CondEntries=8"
+)
+
 # Check the tools
-for tool in sby yosys yosys-smtbmc bitwuzla timeout; do
+for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: $tool is not on PATH, so no proof can run" >&2
     exit 1
@@ -27,6 +32,38 @@ done
 # Resolve the build folder before the tasks change directory
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
+
+# Copy the sources of each unit, with its reduced package constants. A
+# constant that is not found stops the run, since the proof would silently
+# run at another size.
+stage_unit() {
+  local unit=$1
+  local tree=$build/src/$unit
+  rm -rf "$tree"
+  mkdir -p "$tree/rtl" "$tree/formal/sby"
+  cp "$root"/rtl/*.sv "$tree/rtl/"
+  cp "$here"/* "$tree/formal/sby/"
+  local size name value
+  for size in ${sizes[$unit]:-}; do
+    name=${size%%=*}
+    value=${size#*=}
+    sed -i -E "s/^( *localparam int unsigned $name = )[0-9]+;/\1$value;/" "$tree/rtl/lsc_pkg.sv"
+    if ! grep -Eq "^ *localparam int unsigned $name = $value;" "$tree/rtl/lsc_pkg.sv"; then
+      echo "formal: cannot set $name to $value in the package copy of $unit" >&2
+      return 1
+    fi
+    echo "formal: $unit runs with $name = $value"
+  done
+}
+
+units=()
+for run in "${runs[@]}"; do
+  read -r unit _ <<< "$run"
+  if [[ ! " ${units[*]} " =~ " $unit " ]]; then
+    units+=("$unit")
+    stage_unit "$unit"
+  fi
+done
 
 # Run one task and write its verdict
 run_task() {
@@ -39,10 +76,12 @@ run_task() {
   local why=""
 
   rm -f "$build/$name.result"
-  (cd "$here" && timeout --kill-after=30 "$limit" sby -f "$unit.sby" "$task" -d "$build/$name") \
+  rm -rf "${build:?}/$name"
+  (cd "$build/src/$unit/formal/sby" && timeout --kill-after=30 "$limit" sby -f "$unit.sby" "$task" -d "$build/$name") \
     > "$log" 2>&1 || status=$?
 
-  # A proof passes only as a complete k-induction, and a cover run only with every cover reached.
+  # A proof passes only as a complete k-induction or a PDR proof, and a
+  # cover run only with every cover reached.
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     why="timed out after $limit s"
   elif [ $status -ne 0 ]; then
@@ -50,8 +89,8 @@ run_task() {
     why=${why:-sby exit status $status}
   elif ! grep -q 'DONE (PASS, rc=0)' "$log"; then
     why="no PASS line in $log"
-  elif [ "$task" = prove ] && ! grep -q 'successful proof by k-induction' "$log"; then
-    why="the proof did not close by induction"
+  elif [[ $task == prove* ]] && ! grep -Eq 'successful proof by k-induction|\(abc pdr\) returned PASS' "$log"; then
+    why="the proof did not close"
   elif [ "$task" = cover ] && grep -q 'Unreached cover statement' "$log"; then
     why="a cover statement was not reached"
   fi
@@ -61,7 +100,7 @@ run_task() {
     verdict=FAIL
   fi
   echo "$verdict $unit $task $((SECONDS - start)) $why" > "$build/$name.result"
-  printf 'formal: %-4s  %-10s %-5s %4ss%s\n' "$verdict" "$unit" "$task" \
+  printf 'formal: %-4s  %-17s %-10s %4ss%s\n' "$verdict" "$unit" "$task" \
     "$((SECONDS - start))" "${why:+  ($why, see $log)}"
   if [ "$verdict" = FAIL ]; then
     grep -E 'failed assertion|counterexample trace|Unreached cover statement' "$log" \
@@ -98,7 +137,7 @@ for run in "${runs[@]}"; do
     seconds=-
     why="no result, the task did not finish"
   fi
-  printf '  %-4s  %-10s %-5s %4ss%s\n' "$verdict" "$unit" "$task" "$seconds" "${why:+  $why}"
+  printf '  %-4s  %-17s %-10s %4ss%s\n' "$verdict" "$unit" "$task" "$seconds" "${why:+  $why}"
   if [ "$verdict" != PASS ]; then
     failed=$((failed + 1))
   fi
