@@ -25,7 +25,12 @@ module lsc_commit_formal
     input logic                      set_valid,
     input op_id_t                    set_id,
     input logic                      cor_tvalid,
-    input logic     [          31:0] cor_tdata
+    input logic     [          31:0] cor_tdata,
+    input logic                      retire_valid,
+    input op_id_t                    retire_op_id,
+    input logic                      retire_entry_valid,
+    input entry_t                    retire_entry,
+    input op_id_t                    watch_id
 );
 
   typedef logic [CommitEntries-1:0] entry_vec_t;
@@ -94,6 +99,11 @@ module lsc_commit_formal
   end
   assign parity_res.ctx_done = '0;
 
+  assign alloc.retire_valid = retire_valid;
+  assign alloc.retire_op_id = retire_op_id;
+  assign alloc.retire_entry_valid = retire_entry_valid;
+  assign alloc.retire_entry = retire_entry;
+
   for (genvar p = 0; p < NumPatches; p++) begin : g_xform
     assign frame.xform[p] = xform[p];
   end
@@ -140,6 +150,39 @@ module lsc_commit_formal
   end
 
   assign held = live & ~commit_hit;
+
+  // Retire handshake, and the entry that a retire frees
+  localparam int unsigned RetireW = OpIdW + 1 + EntryW;
+
+  logic                     retire_take;
+  logic       [RetireW-1:0] retire_fields;
+  logic       [RetireW-1:0] retire_fields_q;
+  logic                     retire_wait_q;
+  logic                     retired_q;
+  op_id_t                   retired_id;
+  entry_vec_t               retiring;
+
+  assign retire_take   = retire_valid && alloc.retire_ready;
+  assign retire_fields = {retire_op_id, retire_entry_valid, retire_entry};
+
+  always_comb begin
+    retiring = '0;
+    if (retire_valid && retire_entry_valid) begin
+      retiring[retire_entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_wait_q <= 1'b0;
+      retired_q     <= 1'b0;
+    end else begin
+      retire_wait_q <= retire_valid && !alloc.retire_ready;
+      retired_q     <= retire_take;
+    end
+    retire_fields_q <= retire_fields;
+    retired_id      <= retire_op_id;
+  end
 
   // Final records of the running session, for held and newly allocated entries
   logic       cor_final;
@@ -227,12 +270,83 @@ module lsc_commit_formal
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      report_ok[c] = (!par_valid[c] || live[par_entry[c]]) && (!end_valid[c] || live[end_entry[c]]);
+      report_ok[c] = (!par_valid[c] || (held[par_entry[c]] && !retiring[par_entry[c]]))
+          && (!end_valid[c] || (held[end_entry[c]] && !retiring[end_entry[c]]));
     end
   end
 
   always_comb begin
     m_report_rules : assume (!rst_n || report_ok == '1);
+  end
+
+  // Hold a waiting retire steady. Retire an entry that is held and never ran,
+  // or else an ID that holds no entry and is not being allocated.
+  logic retire_ok;
+
+  always_comb begin
+    retire_ok = !retire_wait_q || (retire_valid && (retire_fields == retire_fields_q));
+    if (retire_valid && retire_entry_valid) begin
+      retire_ok &= held[retire_entry] && (live_id[retire_entry] == retire_op_id)
+          && !got_par[retire_entry] && !got_end[retire_entry];
+    end
+    if (retire_valid && !retire_entry_valid) begin
+      for (int e = 0; e < CommitEntries; e++) begin
+        if (live[e] && (live_id[e] == retire_op_id)) begin
+          retire_ok = 1'b0;
+        end
+      end
+      for (int k = 0; k < NumCtx; k++) begin
+        if (alloc_valid[k] && (alloc_op_id[k] == retire_op_id)) begin
+          retire_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    m_retire_rules : assume (!rst_n || retire_ok);
+  end
+
+  // Follow one ID, any one but the same in every cycle, from push to commit
+  op_id_t watch_q;
+  logic   watch_flight;
+  logic   watch_commit;
+  logic   watch_ok;
+
+  always_ff @(posedge clk) begin
+    watch_q <= watch_id;
+  end
+
+  assign watch_commit = commit_bus.valid && (commit_bus.data.op_id == watch_id);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_flight <= 1'b0;
+    end else if (set_valid && (set_id == watch_id)) begin
+      watch_flight <= 1'b1;
+    end else if (watch_commit) begin
+      watch_flight <= 1'b0;
+    end
+  end
+
+  // Push an ID only when it is free, and allocate or retire it only in flight
+  always_comb begin
+    watch_ok = first_cycle || (watch_id == watch_q);
+    if (set_valid && (set_id == watch_id)) begin
+      watch_ok &= !watch_flight || watch_commit;
+    end
+    if (retire_valid && (retire_op_id == watch_id)) begin
+      watch_ok &= watch_flight && !watch_commit;
+    end
+    for (int k = 0; k < NumCtx; k++) begin
+      if (alloc_valid[k] && (alloc_op_id[k] == watch_id)) begin
+        watch_ok &= watch_flight && !watch_commit;
+      end
+    end
+  end
+
+  always_comb begin
+    m_watch_rules : assume (!rst_n || watch_ok);
   end
 
   // The invariants below tie the unit's registers to the tracked entries, so
@@ -273,6 +387,32 @@ module lsc_commit_formal
     l_entries_agree : assert (!rst_n || entry_agrees == '1);
   end
 
+  // Keep the watched ID in flight while an entry holds it or a retire is pending
+  logic watch_held;
+
+  always_comb begin
+    watch_held = 1'b0;
+    for (int e = 0; e < CommitEntries; e++) begin
+      watch_held |= live[e] && (live_id[e] == watch_id) && !commit_hit[e];
+    end
+  end
+
+  always_comb begin
+    l_watch_held_in_flight :
+    assert (!rst_n || !(watch_held || (retired_q && (retired_id == watch_id))) || watch_flight);
+  end
+
+  always_comb begin
+    l_retire_one_entry :
+    assert (!rst_n || !retired_q || !retire_fields_q[EntryW] || (commit_hit
+        == (entry_vec_t'(1) << retire_fields_q[EntryW-1:0])));
+  end
+
+  always_comb begin
+    l_retire_no_entry :
+    assert (!rst_n || !retired_q || retire_fields_q[EntryW] || (commit_hit == '0));
+  end
+
   // Let a record in flight name only held entries of its own ID
   op_id_t     record_id;
   entry_vec_t rec_held;
@@ -305,15 +445,29 @@ module lsc_commit_formal
         || !u_commit.rec_final || (rec_held & ~got_final) == '0);
   end
 
-  // Commit only an ID that holds an entry, so once per allocation
+  // Commit only an ID that holds an entry, so once per allocation, unless it
+  // is the retire of the previous cycle
   always_comb begin
-    a_commit_held_entry : assert (!rst_n || !commit_bus.valid || commit_hit != '0);
+    a_commit_held_entry : assert (!rst_n || !commit_bus.valid || retired_q || commit_hit != '0);
   end
 
   // Commit only after the parity, the end and a final record
   always_comb begin
     a_commit_complete :
-    assert (!rst_n || !commit_bus.valid || (commit_hit & ~(got_par & got_end & got_final)) == '0);
+    assert (!rst_n || !commit_bus.valid || retired_q
+        || (commit_hit & ~(got_par & got_end & got_final)) == '0);
+  end
+
+  // Commit a retire at the next edge, with outcome 0 and the unreliable flag
+  always_comb begin
+    a_retire_broadcast :
+    assert (!rst_n || !retired_q || (commit_bus.valid && (commit_bus.data.op_id == retired_id)
+        && !commit_bus.data.outcome && commit_bus.data.unreliable));
+  end
+
+  // Commit every pushed ID at most once, by either path
+  always_comb begin
+    a_commit_once : assert (!rst_n || !watch_commit || watch_flight);
   end
 
   // Commit at the edge after the final record when the parity and end are in
@@ -357,7 +511,7 @@ module lsc_commit_formal
       free_idx_expected[k] = '0;
     end
     for (int e = 0; e < CommitEntries; e++) begin
-      if (!held[e]) begin
+      if (!(retired_q ? live[e] : held[e])) begin
         for (int k = 0; k < NumCtx; k++) begin
           if (found == (EntryW + 1)'(k)) begin
             free_idx_expected[k] = entry_t'(e);
@@ -393,6 +547,14 @@ module lsc_commit_formal
 
   always_comb begin
     c_all_entries_held : cover (rst_n && (alloc.free_count == '0));
+  end
+
+  always_comb begin
+    c_retire_entry : cover (rst_n && retired_q && retire_fields_q[EntryW]);
+  end
+
+  always_comb begin
+    c_retire_waits : cover (rst_n && retire_take && retire_wait_q);
   end
 
 endmodule

@@ -392,6 +392,27 @@ module lsc_commit_checker
         prompt_id_q[RecordStages-1]
     );
 
+  // Twin of the proof property a_commit_once. Every ID commits at most once
+  // per push, by a regular commit or by a retire.
+  logic [NumOpIds-1:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      if (commit_valid) begin
+        in_flight[commit_id] <= 1'b0;
+      end
+      if (set_valid) begin
+        in_flight[set_id] <= 1'b1;
+      end
+    end
+  end
+
+  a_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> in_flight[commit_id])
+  else $error("commit: operation %0d committed without a push since its last commit", commit_id);
+
   // Cover points of the test plan
   localparam int unsigned RoundCountW = 3;
   localparam int unsigned ThirdRoundErasure = 4;
