@@ -12,8 +12,11 @@ limit=${FORMAL_TIMEOUT:-600}
 runs=(
   "lsc_commit prove"
   "lsc_ffwd prove"
+  "lsc_link prove_east"
+  "lsc_link prove_west"
   "lsc_commit cover"
   "lsc_ffwd cover"
+  "lsc_link cover"
 )
 
 # Package constants that a unit's proofs reduce, as NAME=VALUE

@@ -14,6 +14,7 @@ module lsc_link_checker
     input logic                                    west_rx_valid,
     input logic         [                    31:0] west_rx_data,
     input logic                                    ctl_tx_valid [NumLinks][NumLinkTags],
+    input link_ctl_t                               ctl_tx_beat  [NumLinks][NumLinkTags],
     input link_report_t                            tx_report    [NumLinks][NumLinkTags],
     input logic                                    rx_valid     [NumLinks],
     input link_report_t                            rx_report    [NumLinks][NumLinkTags],
@@ -158,6 +159,65 @@ module lsc_link_checker
     a_error_from_beat :
     assert property (@(posedge clk) disable iff (!rst_n) live_q && link_error[l] |-> port_valid_q[l])
     else $error("link %0d: link error without a received beat", l);
+
+    // Twins of the link proof. Every control beat presented by the scheduler
+    // leaves once, in presentation order and tag order within a cycle, in the
+    // first cycle without a report after the beats ahead of it, unless a
+    // reset or a HELLO empties the queue first.
+    localparam int unsigned ModelDepth = LinkQueueDepth + 2;
+
+    logic        [31:0] model_beat  [ModelDepth];
+    int unsigned        model_count;
+    logic               ctl_shown;
+    logic               ctl_slot;
+    logic               ctl_due_q;
+    logic        [31:0] head_beat;
+
+    assign ctl_shown = tx_valid[l] && tx_data[l][LinkControlBit]
+        && tx_data[l][LinkKindLsb+:3] != 3'(LinkHello);
+    assign ctl_slot = rst_n && age_q != '0 && !report_any[l] && !ctl_hello[l];
+    assign head_beat = model_beat[0];
+
+    // Follow the queue as the specification gives it
+    always_ff @(posedge clk) begin
+      int unsigned count;
+      if (!rst_n || ctl_hello[l]) begin
+        model_count <= 0;
+        ctl_due_q   <= 1'b0;
+      end else begin
+        count = model_count;
+        if (ctl_shown && count != 0) begin
+          for (int i = 0; i < ModelDepth - 1; i++) begin
+            model_beat[i] <= model_beat[i+1];
+          end
+          count--;
+        end
+        ctl_due_q <= ctl_slot && (count != 0 || push_any[l]);
+        for (int t = 0; t < NumLinkTags; t++) begin
+          if (ctl_tx_valid[l][t] && count < ModelDepth) begin
+            model_beat[count] <= {
+              1'b1,
+              3'(ctl_tx_beat[l][t].kind),
+              link_tag_t'(t),
+              ctl_tx_beat[l][t].epoch,
+              21'd0,
+              ctl_tx_beat[l][t].value
+            };
+            count++;
+          end
+        end
+        model_count <= count;
+      end
+    end
+
+    a_ctl_presented :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && ctl_shown |-> model_count != 0 && tx_data[l] == head_beat)
+    else $error("link %0d: control beat %08h sent out of order or never presented", l, tx_data[l]);
+
+    a_ctl_on_time :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ctl_shown == ctl_due_q)
+    else $error("link %0d: control beat not sent in the first free cycle", l);
   end
 
 endmodule
@@ -174,6 +234,7 @@ bind lsc_link lsc_link_checker u_checker (
     .west_rx_valid(west_rx_valid),
     .west_rx_data (west_rx_data),
     .ctl_tx_valid (ctl.tx_valid),
+    .ctl_tx_beat  (ctl.tx_beat),
     .tx_report    (rep.tx_report),
     .rx_valid     (ctl.rx_valid),
     .rx_report    (rep.rx_report),
