@@ -14,9 +14,11 @@ runs=(
   "lsc_ffwd prove"
   "lsc_link prove_east"
   "lsc_link prove_west"
+  "lsc_parity_xlink prove"
   "lsc_commit cover"
   "lsc_ffwd cover"
   "lsc_link cover"
+  "lsc_parity_xlink cover"
 )
 
 # Package constants that a unit's proofs reduce, as NAME=VALUE

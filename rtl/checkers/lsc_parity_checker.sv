@@ -30,7 +30,20 @@ module lsc_parity_checker
     input logic         [       7:0] link_timeout,
     input link_report_t              tx_report   [NumLinks][NumLinkTags],
     input logic                      hello       [NumLinks],
-    input logic                      settle      [  NumCtx]
+    input logic                      settle      [  NumCtx],
+    input logic                      settle_par  [  NumCtx],
+    input logic                      settle_era  [  NumCtx],
+    input link_report_t              rx_report   [NumLinks][NumLinkTags],
+    input logic                      round_start,
+    input logic                      round_active[  NumCtx],
+    input logic                      round_entry [  NumCtx],
+    input ctx_link_t                 round_xlink [  NumCtx],
+    input logic                      pair_start  [  NumCtx],
+    input logic                      pair_run    [  NumCtx],
+    input logic                      pair_owner  [  NumCtx],
+    input logic                      pair_west   [  NumCtx],
+    input link_tag_t                 pair_tag    [  NumCtx],
+    input logic                      pair_epoch  [  NumCtx]
 );
 
   localparam int unsigned LatencyMax = 4;
@@ -399,6 +412,49 @@ module lsc_parity_checker
   a_erase_open_round :
   assert property (@(posedge clk) disable iff (!rst_n) erase_valid |-> erase_round == open_round);
 
+  // Twins of the cross-instance report proof. An owner pairing uses each
+  // report of its epoch for one round at most, settles only rounds that have
+  // begun, and gives the combined parity of a round once.
+  for (genvar c = 0; c < NumCtx; c++) begin : g_report_twin
+    int unsigned reports_left;
+    int unsigned rounds_left;
+    logic        report_now;
+    logic        round_now;
+    logic        clean_now;
+    logic        par_given;
+
+    assign report_now = pair_run[c] && pair_owner[c] && rx_report[pair_west[c]][pair_tag[c]].valid
+        && rx_report[pair_west[c]][pair_tag[c]].epoch == pair_epoch[c];
+    assign round_now = round_start && round_active[c] && round_entry[c]
+        && round_xlink[c].role == RoleOwner;
+    assign clean_now = settle[c] && !settle_era[c];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || pair_start[c]) begin
+        reports_left <= 0;
+        rounds_left  <= 0;
+        par_given    <= 1'b0;
+      end else begin
+        reports_left <= reports_left + (report_now ? 1 : 0)
+            - (clean_now && reports_left + (report_now ? 1 : 0) != 0 ? 1 : 0);
+        rounds_left <= rounds_left + (round_now ? 1 : 0) - (settle[c] && rounds_left != 0 ? 1 : 0);
+        par_given <= !settle[c] && (par_given || settle_par[c]);
+      end
+    end
+
+    a_report_once :
+    assert property (@(posedge clk) disable iff (!rst_n) clean_now |-> reports_left != 0 || report_now)
+    else $error("parity: context %0d settled a clean round with no report left", c);
+
+    a_settle_begun :
+    assert property (@(posedge clk) disable iff (!rst_n) settle[c] |-> rounds_left != 0)
+    else $error("parity: context %0d settled a round that had not begun", c);
+
+    a_partial_once :
+    assert property (@(posedge clk) disable iff (!rst_n) settle_par[c] |-> !par_given)
+    else $error("parity: context %0d gave the parity of one round twice", c);
+  end
+
 endmodule
 
 bind lsc_parity lsc_parity_checker u_parity_checker (
@@ -429,5 +485,18 @@ bind lsc_parity lsc_parity_checker u_parity_checker (
     .link_timeout(cadence.link_timeout),
     .tx_report   (link_rep.tx_report),
     .hello       (link_rep.hello),
-    .settle      (settle)
+    .settle      (settle),
+    .settle_par  (settle_par),
+    .settle_era  (settle_era),
+    .rx_report   (link_rep.rx_report),
+    .round_start (open_start),
+    .round_active(open_active),
+    .round_entry (open_entry_valid),
+    .round_xlink (open_xlink),
+    .pair_start  (u_xlink.new_pair),
+    .pair_run    (u_xlink.pair_run),
+    .pair_owner  (u_xlink.pair_owner),
+    .pair_west   (u_xlink.pair_west),
+    .pair_tag    (u_xlink.pair_tag),
+    .pair_epoch  (u_xlink.pair_epoch)
 );
