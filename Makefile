@@ -355,11 +355,13 @@ model:
 
 .PHONY: formal
 
-# Prove the commit and feed-forward properties at full size, and reach their
-# cover points. It runs outside the per-change checks.
+# Prove the commit, feed-forward, link and cross-instance report properties,
+# and reach their cover points. FORMAL_JOBS sets how many tasks run at once.
+FORMAL_JOBS ?= 2
+
 formal:
-	@$(call need,sby yosys bitwuzla)
-	@FORMAL_BUILD=$(BUILD)/formal formal/sby/run.sh
+	@$(call need,sby yosys yosys-abc bitwuzla)
+	@FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) formal/sby/run.sh
 
 # Layout and netlist checks, run outside the per-change checks
 

@@ -213,7 +213,7 @@ module lsc_link_checker
     a_ctl_presented :
     assert property (@(posedge clk) disable iff (!rst_n)
         live_q && ctl_shown |-> model_count != 0 && tx_data[l] == head_beat)
-    else $error("link %0d: control beat %08h sent out of order or never presented", l, tx_data[l]);
+    else $error("link %0d: control beat sent out of order or never presented", l);
 
     a_ctl_on_time :
     assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ctl_shown == ctl_due_q)
