@@ -104,10 +104,8 @@ module lsc_link_formal
     // Beats presented and not yet seen at the port
     count_t pending;
     count_t waiting;
-    logic   loads;
 
     assign waiting = pending - count_t'(shown);
-    assign loads   = slot && ((waiting + presented) != '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n || ctl.hello[l]) begin
@@ -118,12 +116,13 @@ module lsc_link_formal
     end
 
     // Present only the beat kinds of the scheduler, never in a HELLO cycle,
-    // and never more than the queue holds
+    // and only once the beats of the previous decision have left, as the
+    // phase-0 decisions are a round apart
     logic present_ok;
 
     always_comb begin
       present_ok = !ctl.hello[l] || (presented == '0);
-      present_ok &= (waiting + presented - count_t'(loads)) <= count_t'(LinkQueueDepth);
+      present_ok &= (waiting == '0) || (presented == '0);
       for (int t = 0; t < NumLinkTags; t++) begin
         if (tx_valid[l][t]) begin
           present_ok &= (tx_beat[l][t].kind == LinkReady) || (tx_beat[l][t].kind == LinkGo)

@@ -215,6 +215,13 @@ module lsc_link_checker
         live_q && ctl_shown |-> model_count != 0 && tx_data[l] == head_beat)
     else $error("link %0d: control beat sent out of order or never presented", l);
 
+    // The proof assumes that a decision presents its beats only once the
+    // previous decision's beats have left, so check that here
+    a_ctl_presented_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_any[l] |-> model_count == 0 || (model_count == 1 && ctl_shown))
+    else $error("link %0d: control beat presented while an older one waits", l);
+
     a_ctl_on_time :
     assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ctl_shown == ctl_due_q)
     else $error("link %0d: control beat not sent in the first free cycle", l);
