@@ -21,9 +21,13 @@ runs=(
   "lsc_parity_xlink cover"
 )
 
-# Package constants that a unit's proofs reduce, as NAME=VALUE
+# Package constants that a unit's tasks reduce, as NAME=VALUE, for every task
+# of the unit or for one task. The commit unit is proved at full size, and its
+# cover task runs at 8 entries because the solver takes minutes per step at
+# 16.
 declare -A sizes=(
   [lsc_ffwd]="CondEntries=8"
+  [lsc_commit cover]="CommitEntries=8"
 )
 
 # Check the tools
@@ -38,18 +42,19 @@ done
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-# Copy the sources of each unit, with its reduced package constants. A
+# Copy the sources of each task, with its reduced package constants. A
 # constant that is not found stops the run, since the proof would silently
 # run at another size.
-stage_unit() {
+stage_task() {
   local unit=$1
-  local tree=$build/src/$unit
+  local task=$2
+  local tree=$build/src/${unit}_$task
   rm -rf "$tree"
   mkdir -p "$tree/rtl" "$tree/formal/sby"
   cp "$root"/rtl/*.sv "$tree/rtl/"
   cp "$here"/* "$tree/formal/sby/"
   local size name value
-  for size in ${sizes[$unit]:-}; do
+  for size in ${sizes[$unit]:-} ${sizes[$unit $task]:-}; do
     name=${size%%=*}
     value=${size#*=}
     sed -i -E "s/^( *localparam int unsigned $name = )[0-9]+;/\1$value;/" "$tree/rtl/lsc_pkg.sv"
@@ -57,17 +62,14 @@ stage_unit() {
       echo "formal: cannot set $name to $value in the package copy of $unit" >&2
       return 1
     fi
-    echo "formal: $unit runs with $name = $value"
+    echo "formal: $unit $task runs with $name = $value"
   done
 }
 
-units=()
+rm -rf "$build/src"
 for run in "${runs[@]}"; do
-  read -r unit _ <<< "$run"
-  if [[ ! " ${units[*]} " =~ " $unit " ]]; then
-    units+=("$unit")
-    stage_unit "$unit"
-  fi
+  read -r unit task <<< "$run"
+  stage_task "$unit" "$task"
 done
 
 # Run one task and write its verdict
@@ -82,7 +84,7 @@ run_task() {
 
   rm -f "$build/$name.result"
   rm -rf "${build:?}/$name"
-  (cd "$build/src/$unit/formal/sby" && timeout --kill-after=30 "$limit" sby -f "$unit.sby" "$task" -d "$build/$name") \
+  (cd "$build/src/$name/formal/sby" && timeout --kill-after=30 "$limit" sby -f "$unit.sby" "$task" -d "$build/$name") \
     > "$log" 2>&1 || status=$?
 
   # A proof passes only as a complete k-induction or a PDR proof, and a
