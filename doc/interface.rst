@@ -944,7 +944,8 @@ priority:
    be on the link in phase 1, and each beat leaves in the first cycle without
    a report beat after the beats ahead of it have left.
 
-In a cycle with none of these, ``tx_valid`` is low and ``tx_data`` is 0.
+In a cycle with none of these, and in every cycle of reset from its first,
+``tx_valid`` is low and ``tx_data`` is 0.
 
 Receive
 -------

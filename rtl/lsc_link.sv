@@ -290,10 +290,11 @@ module lsc_link
     assign events.link_error[l] = rx_error_q[l];
   end
 
-  // Drive the ports, holding valid low from the first cycle of reset
+  // Drive the ports, holding valid and data low from the first cycle of
+  // reset. The data registers hold any value before the first reset edge.
   assign east_tx_valid = tx_valid_q[LinkEast] && rst_n;
-  assign east_tx_data  = tx_data_q[LinkEast];
+  assign east_tx_data  = rst_n ? tx_data_q[LinkEast] : '0;
   assign west_tx_valid = tx_valid_q[LinkWest] && rst_n;
-  assign west_tx_data  = tx_data_q[LinkWest];
+  assign west_tx_data  = rst_n ? tx_data_q[LinkWest] : '0;
 
 endmodule
