@@ -367,11 +367,18 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_BUILD := $(BUILD)/pnr
 PNR_CHECK := syn/pnr/check_layout
 SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
+# Synthesis keeps these units apart and writes them to a second netlist, so
+# that the equivalence check proves each unit against its own RTL. The flat
+# netlist, which the layout takes, is written from the same run.
+PROOF_UNITS := lsc_sched lsc_ingest lsc_bmap lsc_parity lsc_commit lsc_frame lsc_ffwd lsc_regs lsc_link
+UNIT_NETLIST = $(BUILD)/synth/$(TOP)_units.v
 PNR_RUN = ihp-sg13g2/$(TOP)/base
 PNR_RESULTS = $(PNR_BUILD)/results/$(PNR_RUN)
 PNR_REPORTS = $(PNR_BUILD)/reports/$(PNR_RUN)
 ROUTED_NETLIST = $(PNR_RESULTS)/6_final.v
 EQUIV_BUILD := $(BUILD)/equiv
+# Each proof stops at this much memory, so that it cannot take the machine
+EQUIV_MEMORY_GB ?= 8
 GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST ?= $(ROUTED_NETLIST)
 GATE_TEST ?= merge_zz
