@@ -4,17 +4,19 @@
 PNR_TOOL := laypnr
 PNR_FLOW_ARGS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
 
-# Equivalence of the routed netlist, the synthesized netlist and the RTL
+# Equivalence of the routed netlist, the synthesized netlists and the RTL units
 EQUIV_TOOLS := gatesyn eqcheck
 EQUIV = tools/equiv.sh \
 	--top $(TOP) \
 	--files $(RTL_LIST) \
 	--liberty $(SLOW_LIB) \
 	--synthesized $(SYNTH_NETLIST) \
+	--unit-netlist $(UNIT_NETLIST) \
+	--units '$(PROOF_UNITS)' \
 	--netlist $(ROUTED_NETLIST) \
-	--stages $(SYNTH_STAGES) \
 	--clock clk \
 	--threads $(JOBS) \
+	--memory $(EQUIV_MEMORY_GB) \
 	--work $(EQUIV_BUILD)
 
 # Netlist simulation from unknown register values, without cell timing

@@ -42,6 +42,11 @@ set_thread_count $arg(threads)
 read_liberty -dont_use $arg(dont_use) $arg(liberty)
 read_lef -tech $arg(tech_lef)
 
+# Keep the units apart, so that each can be proved against its own RTL
+if {[info exists arg(units)] && [llength $arg(units)] > 0} {
+    set_keep_hierarchy -in_place $arg(units)
+}
+
 # Read the design and constraints
 set_reset_inputs $arg(reset)
 set_design_rules -same_polarity
@@ -55,7 +60,10 @@ if {[info exists arg(stages)]} {
 } else {
     synthesize
 }
-write_verilog $arg(netlist)
+write_netlist -flat -paths $arg(netlist)
+if {[info exists arg(unit_netlist)]} {
+    write_netlist $arg(unit_netlist)
+}
 
 # Report
 puts "==== results"

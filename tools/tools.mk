@@ -26,6 +26,8 @@ SYNTH = gatesyn --no-guess tools/synth.tcl \
 	dont_use '$(DONT_USE_CELLS)' \
 	reset $(RESET_PORT) \
 	netlist $(BUILD)/synth/$(TOP).v \
+	units '$(PROOF_UNITS)' \
+	unit_netlist $(UNIT_NETLIST) \
 	stages $(SYNTH_STAGES) \
 	threads $(JOBS)
 SYNTH_SUMMARY = tools/synth_summary.sh $(SYNTH_LOG)
