@@ -98,7 +98,10 @@ JOB
     echo "equiv: proving $unit against its RTL"
     start=$(date +%s)
     (cd "$work" && eqcheck --config "$unit.yaml") > "$work/$unit.run.log" 2>&1 || status=$?
-    tail -n 2 "$work/$unit.run.log"
+    tail -n 1 "$work/$unit.run.log"
+    if [[ -s $work/$unit.json ]]; then
+        echo "  peak memory $(grep -o '"peak_rss_mb": *[0-9]*' "$work/$unit.json" | grep -o '[0-9]*$') MiB"
+    fi
     verdict "$unit" "$status" "$(( $(date +%s) - start ))" "$work/$unit.run.log"
 }
 
