@@ -44,7 +44,7 @@ for name in cells registers area slack tns; do
 done
 
 # Read the worst endpoints, one line each, and name the unit of each from its
-# instance path (u_sched.u_grant becomes lsc_sched/u_grant)
+# instance path (u_sched.u_grant or u_sched/u_grant becomes lsc_sched/u_grant)
 endpoints=$(awk '
     /^==== / { in_section = ($0 == "==== worst endpoints"); next }
     !in_section || /^[[:space:]]*$/ { next }
@@ -53,8 +53,9 @@ endpoints=$(awk '
         name = $2; sub(/,$/, "", name)
         slack = $4; sub(/,$/, "", slack)
         unit = "top-level port"
-        if (index(name, ".") > 0) {
-            count = split(name, part, ".")
+        path = name; sub(/\/[A-Za-z0-9_]+$/, "", path)
+        if (path ~ /[.\/]/) {
+            count = split(path, part, /[.\/]/)
             unit = part[1]; sub(/^u_/, "lsc_", unit)
             if (count > 2 && part[2] ~ /^u_/) unit = unit "/" part[2]
         }
