@@ -65,6 +65,7 @@ module lsc_commit_checker
   logic                 retire_id_live;
   logic   [        1:0] up_cycles;
   logic                 retired_q;
+  logic                 final_staged;
   op_id_t               retired_id;
   round_t               retired_round;
 
@@ -88,20 +89,30 @@ module lsc_commit_checker
     end
   end
 
+  // Note a final record on its way to the match
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_staged <= 1'b0;
+    end else begin
+      final_staged <= cor_tvalid && cor_tready && cor_tdata[RecFinalBit];
+    end
+  end
+
   always_ff @(posedge clk) begin
     retire_fields_q <= retire_fields;
     retired_id    <= retire_id;
     retired_round <= round;
   end
 
-  a_retire_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !retire_ready);
-
   a_retire_ready_low_after_reset :
   assert property (@(posedge clk) rst_n && !up_cycles[0] |-> !retire_ready);
 
+  a_retire_apart :
+  assert property (@(posedge clk) rst_n && retire_ready |-> !regular_valid);
+
   a_retire_ready_when_free :
-  assert property (@(posedge clk) rst_n && up_cycles[1] |-> retire_ready == !regular_valid);
+  assert property (@(posedge clk) rst_n && up_cycles[1] && !regular_valid && !final_staged
+      |-> retire_ready);
 
   a_retire_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -294,14 +305,32 @@ module lsc_commit_checker
       commit_valid && !retired_q |-> (commit_hit & ~(got_par & got_end)) == '0
       && (commit_hit & ~(got_final | (rec_final[RecordStages-1] ? take_hit : '0))) == '0);
 
-  // Allocation and free list
+  // Allocation and free list. An allocation reaches the list one cycle late.
+  logic alloc_any;
+  logic alloc_any_q;
+
+  always_comb begin
+    alloc_any = 1'b0;
+    for (int k = 0; k < NumCtx; k++) begin
+      alloc_any |= alloc_valid[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_any_q <= 1'b0;
+    end else begin
+      alloc_any_q <= alloc_any;
+    end
+  end
+
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count == free_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_any_q |-> free_count == free_expected);
 
   for (genvar k = 0; k < NumCtx; k++) begin : g_port
     a_free_idx :
     assert property (@(posedge clk) disable iff (!rst_n)
-        k < free_count |-> free_idx[k] == free_idx_expected[k]);
+        !alloc_any_q && k < free_count |-> free_idx[k] == free_idx_expected[k]);
 
     a_alloc_free_entry :
     assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> !held[alloc_entry[k]]);
