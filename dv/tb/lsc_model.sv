@@ -60,6 +60,12 @@ package lsc_model_pkg;
   // compared, because the order and cycle of retires are free
   localparam int RetireSlack = 24;
 
+  // Arming is exact while no other patch has had more instructions queued
+  // than its head registers within this many cycles
+  localparam int HeadRegisters = 3;
+  localparam int ArmWindow = 24;
+  localparam int ArmLateCycles = 7;
+
   // Patch operation kinds
   localparam int KindNone = 0;
   localparam int KindMerge = 1;
@@ -126,6 +132,7 @@ package lsc_model_pkg;
     longint push_cycle;
     longint eligible_round;
     bit marked;
+    int merge_seq;
   } instr_t;
 
   typedef struct {
@@ -240,6 +247,7 @@ package lsc_model_pkg;
     bit outcome;
     bit unreliable;
     int round;
+    int round_late;
     bit round_known;
     longint commit_cycle;
     bit exact;
@@ -331,7 +339,6 @@ package lsc_model_pkg;
     longint tolerate_until[NumLinks];
     control_expect_t control_tolerated[NumLinks][$];
     report_expect_t report_tolerated[NumLinks][NumLinkTags][$];
-    int link_err_slack;
     longint link_event_cycle;
     int link_events_in_cycle;
     int retire_ids[$];
@@ -369,6 +376,7 @@ package lsc_model_pkg;
     bit open_merge[NumPatches];
     bit open_merge_cross[NumPatches];
     logic [4:0] open_merge_link[NumPatches];
+    int open_merge_seq[NumPatches];
 
     // Commit
     op_t ops[int];
@@ -512,6 +520,7 @@ package lsc_model_pkg;
         };
         open_merge[p] = 1'b0;
         open_merge_cross[p] = 1'b0;
+        open_merge_seq[p] = -1;
         queue_long_cycle[p] = -100;
         frame[p] = PauliI;
         xform[p] = XformIdentity;
@@ -550,7 +559,6 @@ package lsc_model_pkg;
       refuse_reason = 0;
       refuse_changed = cycle;
       log_overflow = 1'b0;
-      link_err_slack = 0;
       link_event_cycle = -1;
       link_events_in_cycle = 0;
       retire_ids.delete();
@@ -746,10 +754,8 @@ package lsc_model_pkg;
       return round_start(index + 1) + deadline_active + 3;
     endfunction
 
-    // Count an event that raises the link cause, at most four in a cycle. An
-    // event that may count once or several times widens the range that a
-    // read accepts by its extra counts.
-    function void link_event(int l, string why, int extra = 0);
+    // Count an event that raises the link cause, at most four in a cycle
+    function void link_event(int l, string why);
       trace($sformatf("link cause on the %s link: %s", link_name(l), why));
       if (link_event_cycle != cycle) begin
         link_event_cycle = cycle;
@@ -759,7 +765,6 @@ package lsc_model_pkg;
         link_events_in_cycle++;
         count(CntLinkErr);
       end
-      link_err_slack += extra;
       raise(IrqLink);
     endfunction
 
@@ -1011,8 +1016,8 @@ package lsc_model_pkg;
         unexpected = 0;
         for (int t = 0; t < NumLinkTags; t++)
         if (beat[6*t] && !owner_report(l, t, beat[6*t+:6])) unexpected++;
-        // A beat with several unexpected fields may count once or per field
-        if (unexpected > 0) link_event(l, "unexpected report", unexpected - 1);
+        if (unexpected > 0)
+          link_event(l, $sformatf("report beat with %0d unexpected fields", unexpected));
         return;
       end
 
@@ -1246,35 +1251,59 @@ package lsc_model_pkg;
       end
     endfunction
 
-    // Marked instructions and cancelled GOs leave one per cycle, outside
-    // phase 0, and a merge only in its context and tag order
+    // Marked instructions, cross-instance splits whose pairing is gone and
+    // cancelled GOs leave one per cycle, outside phase 0, and a merge only in
+    // its context and tag order
     function void retire_one();
+      int heads[$];
       if (running && phase == 0) return;
-      if (commits_this_cycle > 0) return;
       if (retire_ids.size() > 0) begin
-        retire_id(retire_ids.pop_front());
+        if (commits_this_cycle == 0) retire_id(retire_ids.pop_front());
         return;
       end
-      if (marked_left == 0) return;
-      foreach (instrs[s]) begin
+
+      // Take the queue heads in push order
+      for (int p = 0; p < NumPatches; p++)
+      if (patch_queue[p].size() > 0 && patches[p].head_from <= cycle && instrs.exists(
+              patch_queue[p][0]
+          ))
+        heads.push_back(patch_queue[p][0]);
+      heads.sort();
+
+      foreach (heads[i]) begin
         instr_t instr;
+        int s;
+        s = heads[i];
         instr = instrs[s];
-        if (!instr.marked || was_retired(s)) continue;
-        if (patch_queue[instr.patch_a].size() == 0 || patch_queue[instr.patch_a][0] != s) continue;
-        if (instr.opcode != OpSplit && (older_names_context(
-                s, instr.ctx, 1'b1
-            ) || older_names_tag(
-                s, instr.link, instr.tag
-            )))
-          continue;
+        if (instr.role == RoleLocal || was_retired(s)) continue;
+        if (instr.marked) begin
+          if (instr.opcode != OpSplit && (older_names_context(
+                  s, instr.ctx, 1'b1
+              ) || older_names_tag(
+                  s, instr.link, instr.tag
+              )))
+            continue;
+        end else if (instr.opcode != OpSplit || !pairing_gone(s)) continue;
+        if (instr.role == RoleOwner && commits_this_cycle > 0) continue;
         trace($sformatf("instruction %0d retires", s));
         void'(patch_queue[instr.patch_a].pop_front());
         patches[instr.patch_a].head_from = cycle + 1;
         retired.push_back(s);
-        marked_left--;
+        if (instr.marked) marked_left--;
         if (instr.role == RoleOwner) retire_id(instr.id);
         return;
       end
+    endfunction
+
+    // The pairing of a cross-instance split is gone once the split has been
+    // decided, or when a HELLO cancelled it or broke the partner's half. A
+    // broken owner's merge still splits with its own split.
+    function bit pairing_gone(int seq);
+      pairing_t pairing;
+      pairing = pairings[instrs[seq].link][instrs[seq].tag];
+      if (pairing.role != instrs[seq].role || pairing.seq != instrs[seq].merge_seq) return 1'b1;
+      if (pairing.role == RoleOwner) return 1'b0;
+      return pairing.broken || pairing.step >= PairSplit;
     endfunction
 
     // Commit a retired ID with outcome 0 and unreliable
@@ -1418,20 +1447,8 @@ package lsc_model_pkg;
       end else if (a >= RegCntMaskLate && a <= RegCntLinkErr) begin
         int which;
         which = int'((a - RegCntMaskLate) >> 2);
-        if (cycle - counter_changed[which] > 4) begin
-          if (which == CntLinkErr && link_err_slack > 0) begin
-            if ($isunknown(
-                    sample.prdata
-                ) || sample.prdata < 32'(counters[which]) ||
-                    sample.prdata > 32'(counters[which] + link_err_slack))
-              report($sformatf(
-                     "CNT_LINK_ERR read %08h, expected %0d to %0d",
-                     sample.prdata,
-                     counters[which],
-                     counters[which] + link_err_slack
-                     ));
-          end else compare_read(counter_name(which), sample.prdata, 32'(counters[which]), '1);
-        end
+        if (cycle - counter_changed[which] > 4)
+          compare_read(counter_name(which), sample.prdata, 32'(counters[which]), '1);
       end else if (a >= RegOutcome && a < RegOutcome + 12'h400) begin
         int id;
         id = int'((a - RegOutcome) >> 2);
@@ -1508,9 +1525,9 @@ package lsc_model_pkg;
                data[7:0],
                log_q[found].commit_cycle
                ));
-      // Skip the round of a retired operation, which has no parity round
       if (data[8] !== log_q[found].outcome || data[9] !== log_q[found].unreliable
-          || (log_q[found].round_known && int'(data[31:16]) != log_q[found].round)
+          || (log_q[found].round_known && int'(data[31:16]) != log_q[found].round
+              && int'(data[31:16]) != log_q[found].round_late)
           || data[14:10] != 0)
         report($sformatf(
                "LOG_DATA %08h for ID %0d, expected outcome %0d unreliable %0d round %0d",
@@ -1600,7 +1617,6 @@ package lsc_model_pkg;
         which = int'((a - RegCntMaskLate) >> 2);
         counters[which] = 0;
         counter_changed[which] = cycle;
-        if (which == CntLinkErr) link_err_slack = 0;
       end else if (a >= RegPatchRange && a < RegPatchRange + 12'h040) begin
         int p;
         p = int'((a - RegPatchRange) >> 3);
@@ -1833,6 +1849,7 @@ package lsc_model_pkg;
       instr.count = int'(word[15:0]);
       instr.push_cycle = cycle;
       instr.marked = 1'b0;
+      instr.merge_seq = instr.opcode == OpSplit ? open_merge_seq[instr.patch_a] : -1;
       if (!running) instr.eligible_round = 0;
       else begin
         instr.eligible_round = round_index + 1;
@@ -1857,6 +1874,8 @@ package lsc_model_pkg;
           open_merge_context[instr.patch_b] = instr.ctx;
           open_merge_cross[instr.patch_a] = instr.role != RoleLocal;
           open_merge_link[instr.patch_a] = word[38:34];
+          open_merge_seq[instr.patch_a] = instr.seq;
+          open_merge_seq[instr.patch_b] = instr.seq;
         end
         OpSplit: begin
           open_merge[instr.patch_a] = 1'b0;
@@ -2010,20 +2029,20 @@ package lsc_model_pkg;
         end
       end
 
-      // Note the patches with more than two queued instructions
+      // Note the patches with more instructions queued than their head registers
       for (int p = 0; p < NumPatches; p++)
-      if (patch_queue[p].size() > 2) queue_long_cycle[p] = cycle;
+      if (patch_queue[p].size() > HeadRegisters) queue_long_cycle[p] = cycle;
     endfunction
 
-    // The arming cycle is exact while no other patch has had more than two
-    // instructions queued in the last 16 cycles, else it may be up to 7 later
+    // The arming cycle is exact while no other patch has had more than three
+    // instructions queued in the last 24 cycles, else it may be up to 7 later
     function void arm(int p, int seq);
       conds[seq].armed = 1'b1;
       conds[seq].arm_cycle = cycle;
       conds[seq].t0 = xform[p];
       conds[seq].arm_slack = 0;
       for (int q = 0; q < NumPatches; q++)
-      if (q != p && queue_long_cycle[q] >= cycle - 16) conds[seq].arm_slack = 7;
+      if (q != p && queue_long_cycle[q] >= cycle - ArmWindow) conds[seq].arm_slack = ArmLateCycles;
       trace($sformatf(
             "conditional tag %0d armed on patch %0d%s",
             conds[seq].tag,
@@ -2377,9 +2396,10 @@ package lsc_model_pkg;
       c = instr.ctx;
       n = k + 1;
 
-      // Partner merge: READY, and the merge leaves the queue
+      // Partner merge: READY, and the merge leaves the queue. An older merge
+      // of the same tag may have taken it earlier in this decision.
       if (instr.role == RolePartner) begin
-        if (context_open(
+        if (pairings[l][t].step != PairIdle || context_open(
                 c
             ) || context_taken[c] || older_names_context(
                 instr.seq, c, 1'b1
@@ -2406,6 +2426,7 @@ package lsc_model_pkg;
       // Owner merge: GO, and the start in the round after next
       if (instr.opcode != OpSplit) begin
         int d;
+        if (pairings[l][t].step != PairIdle || !ready_valid[l][t]) return;
         if (free_entries <= 0 || context_open(
                 c
             ) || context_taken[c] || older_names_context(
@@ -3117,7 +3138,19 @@ package lsc_model_pkg;
       entry.outcome = outcome;
       entry.unreliable = op.unreliable;
       entry.round = round_number(op.parity_round);
-      entry.round_known = !retire;
+      entry.round_late = entry.round;
+      entry.round_known = 1'b1;
+
+      // A retire carries the round of its own commit cycle, which may lie
+      // anywhere in the window in which retires are free
+      if (retire) begin
+        longint early, late;
+        early = round_index_of(cycle - RetireSlack);
+        late = round_index_of(cycle + RetireSlack);
+        entry.round_known = running && late >= 0;
+        entry.round = round_number(early < 0 ? round_index : early);
+        entry.round_late = round_number(late);
+      end
       entry.commit_cycle = cycle;
       entry.exact = exact;
       if (log_q.size() >= LogDepth) begin
@@ -3127,14 +3160,17 @@ package lsc_model_pkg;
       if (!exact) log_uncertain_until = cycle + 4;
       if (retire) log_uncertain_until = cycle + RetireSlack;
 
-      // Frame
-      pauli = {op.frame_x, op.frame_z};
-      if (outcome) pauli ^= op.pauli;
-      // The cycle in which FRAME shows a commit is not specified, so reads
-      // in the next two cycles are not compared
-      apply_pauli(op.target, pauli, op.t0);
-      if (frame_uncertain_until < cycle + 2) frame_uncertain_until = cycle + 2;
-      if (!exact) frame_uncertain_until = cycle + 4;
+      // Frame. A retire leaves it alone, also after records with frame flips,
+      // so FRAME reads stay compared around it.
+      if (!retire) begin
+        pauli = {op.frame_x, op.frame_z};
+        if (outcome) pauli ^= op.pauli;
+        // The cycle in which FRAME shows a commit is not specified, so reads
+        // in the next two cycles are not compared
+        apply_pauli(op.target, pauli, op.t0);
+        if (frame_uncertain_until < cycle + 2) frame_uncertain_until = cycle + 2;
+        if (!exact) frame_uncertain_until = cycle + 4;
+      end
 
       // Conditionals, numbered in push order within the burst of this commit
       burst = 0;
