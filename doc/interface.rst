@@ -569,7 +569,10 @@ leaves the queue once it heads it (a merge also only in its context and tag
 order), outside phase 0 and one per cycle. An owner's merge or split that
 leaves this way, and an owner's merge whose GO was cancelled, is committed
 unreliable with outcome 0 by the commit unit, and a cancelled GO also frees its
-commit entry. A partner's instruction is dropped.
+commit entry. Such a commit changes no frame bit, even when correction records
+with frame flips were accepted for the ID, and its log entry carries the round
+number of the cycle in which it is committed. A partner's instruction is
+dropped.
 
 Mask stream
 ===========

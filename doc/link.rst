@@ -149,8 +149,9 @@ cycle.
      - Decides that round ``r+1`` is merge round 1.
      - Decides that round ``r+1`` is merge round 1. Nothing can refuse it,
        because the context is reserved and the patch is held.
-   * - Phase 1 of round ``r``
-     - The mask frame of round ``r+1`` is captured, so the merge has started.
+   * - End of phase 0 of round ``r``
+     - The edge that takes the decision also captures the mask frame of
+       round ``r+1``, so the merge has started.
      - Same.
    * - Rounds ``r+1`` to ``r+d``
      - Merge rounds.
@@ -317,14 +318,16 @@ following:
   wins over the grant step, so no READY, GO or SPLIT-GO of that cycle goes
   out, and nothing is reserved.
 * It cancels every pairing on the link whose merge has not started (queued,
-  held, GO sent or decoded, or decided without its mask frame captured), and
-  marks every queued cross-instance instruction on that link. A marked
-  instruction retires when it reaches the head of its queues. An owner's
-  retired merge and split commit their IDs at once with the unreliable flag
-  and outcome 0, and free any reservation.
+  held, GO sent or decoded), and marks every queued cross-instance
+  instruction on that link. A marked instruction retires when it reaches the
+  head of its queues. An owner's retired merge and split commit their IDs at
+  once with the unreliable flag and outcome 0, and free any reservation.
 * It breaks every pairing on the link whose merge has started, which is from
-  the capture of its first mask frame on. The merge counts as started even if
-  its first round has not begun. Both sides leave a broken pairing at their
+  the capture of its first mask frame on. That frame is captured at the edge
+  that ends phase 0 of round ``r``, so a HELLO decoded in phase 1 or later of
+  round ``r`` finds the merge started although its first round has not
+  begun. A HELLO decoded at phase 0 of round ``r`` comes before that
+  decision and cancels the merge. Both sides leave a broken pairing at their
   next phase-0 decision. The split is decided for the next round without
   SPLIT-GO (the owner needs a free commit entry for it and stays merged until
   one is free), a split whose SPLIT-GO was already exchanged runs as planned,
@@ -365,6 +368,15 @@ instances, so each points to a fault in the neighbor or the wiring.
        not match the round.
    * - Control kinds 4 to 7, or a nonzero bit in a zero field
      - Always.
+
+A report timeout and a HELLO that cancels or breaks pairings also raise the
+link cause. Each of these events adds 1 to ``CNT_LINK_ERR``, up to four in a
+cycle:
+
+* A report beat counts once, however many of its fields are unexpected.
+* A HELLO counts once, however many pairings it cancels or breaks.
+* Each report timeout counts once, also when several rounds or tags time out
+  in the same cycle.
 
 Model checking
 ==============
