@@ -155,22 +155,4 @@ package lsc_link_pkg;
     return text;
   endfunction
 
-  // Cross-instance merge and split words
-  function automatic logic [63:0] cross_word(int opcode, int patch, int ctx, int id, int role,
-                                             int link, int tag, logic [1:0] pauli);
-    logic [63:0] word;
-    word = '0;
-    word[63:60] = 4'(opcode);
-    word[59:57] = 3'(patch);
-    word[56:54] = 3'(patch);
-    word[53:52] = 2'(ctx);
-    word[51:44] = 8'(id);
-    word[43:41] = 3'(patch);
-    word[40:39] = pauli;
-    word[38:37] = 2'(role);
-    word[36] = 1'(link);
-    word[35:34] = 2'(tag);
-    return word;
-  endfunction
-
 endpackage

@@ -366,7 +366,7 @@ endfunction
 
 task automatic push_cross(input int side, input int opcode, input int patch, input int ctx,
                           input int id, input int role, input int tag);
-  push(side, cross_word(
+  push(side, instr_cross(
        opcode, patch, ctx, id, role, link_of(side), tag, opcode == OpSplit ? PauliZ : PauliX));
   if (role == RoleOwner) add_cross_op(side, id, patch, opcode == OpSplit);
 endtask
@@ -886,8 +886,8 @@ task automatic link_report_timeout_tie_test();
     link_note(
         pass == 0 ? "every report decoded in the timeout cycle" :
                   "report of merge round 2 one cycle late");
-    push(1, cross_word(OpMergeZz, 0, 0, id, RoleOwner, LinkEast, 0, PauliX));
-    push(1, cross_word(OpSplit, 0, 0, id + 1, RoleOwner, LinkEast, 0, PauliZ));
+    push(1, instr_cross(OpMergeZz, 0, 0, id, RoleOwner, LinkEast, 0, PauliX));
+    push(1, instr_cross(OpSplit, 0, 0, id + 1, RoleOwner, LinkEast, 0, PauliZ));
     add_cross_op(1, id, 0, 1'b0);
     add_cross_op(1, id + 1, 0, 1'b1);
     neighbor_e.act_as_partner(0, 3);
@@ -1195,8 +1195,8 @@ task automatic link_merge_length_test();
 
   // dut_b owns a merge with the neighbor model, whose patch has distance 9
   number = number_at(1, cycle);
-  push(1, cross_word(OpMergeZz, 4, 2, 11, RoleOwner, LinkEast, 2, PauliX));
-  push(1, cross_word(OpSplit, 4, 2, 12, RoleOwner, LinkEast, 2, PauliZ));
+  push(1, instr_cross(OpMergeZz, 4, 2, 11, RoleOwner, LinkEast, 2, PauliX));
+  push(1, instr_cross(OpSplit, 4, 2, 12, RoleOwner, LinkEast, 2, PauliZ));
   add_cross_op(1, 11, 4, 1'b0);
   add_cross_op(1, 12, 4, 1'b1);
   neighbor_e.act_as_partner(2, 9);
@@ -1211,8 +1211,8 @@ task automatic link_merge_length_test();
   // dut_a partners a merge owned by the neighbor model on its west link
   number = number_at(0, cycle);
   neighbor_w.act_as_owner(3, 7);
-  push(0, cross_word(OpMergeZz, 6, 2, 240, RolePartner, LinkWest, 3, PauliI));
-  push(0, cross_word(OpSplit, 6, 2, 241, RolePartner, LinkWest, 3, PauliI));
+  push(0, instr_cross(OpMergeZz, 6, 2, 240, RolePartner, LinkWest, 3, PauliI));
+  push(0, instr_cross(OpSplit, 6, 2, 241, RolePartner, LinkWest, 3, PauliI));
   for (int wait_rounds = 0; wait_rounds < 25; wait_rounds++) begin
     if (neighbor_w.own_pairings[3] == 1 && !neighbor_w.own_active[3]) break;
     wait_cycles(RoundCycles);
@@ -1271,8 +1271,8 @@ task automatic link_errors_test();
   link_error_count = 0;
 
   // dut_b holds a partner on tag 0 and owns a merge on tag 1
-  push(1, cross_word(OpMergeZz, 0, 0, 200, RolePartner, LinkEast, 0, PauliI));
-  push(1, cross_word(OpSplit, 0, 0, 201, RolePartner, LinkEast, 0, PauliI));
+  push(1, instr_cross(OpMergeZz, 0, 0, 200, RolePartner, LinkEast, 0, PauliI));
+  push(1, instr_cross(OpSplit, 0, 0, 201, RolePartner, LinkEast, 0, PauliI));
   neighbor_e.wait_beat(KindReady, 0, cycle, 3 * RoundCycles, index);
   if (index < 0) begin
     fail("dut_b sent no READY on tag 0");
@@ -1304,8 +1304,8 @@ task automatic link_errors_test();
              "report with bit 24 set");
 
   // Reports of a running pairing that do not fit its round
-  push(1, cross_word(OpMergeZz, 1, 1, 11, RoleOwner, LinkEast, 1, PauliX));
-  push(1, cross_word(OpSplit, 1, 1, 12, RoleOwner, LinkEast, 1, PauliZ));
+  push(1, instr_cross(OpMergeZz, 1, 1, 11, RoleOwner, LinkEast, 1, PauliX));
+  push(1, instr_cross(OpSplit, 1, 1, 12, RoleOwner, LinkEast, 1, PauliZ));
   add_cross_op(1, 11, 1, 1'b0);
   add_cross_op(1, 12, 1, 1'b1);
   neighbor_e.act_as_partner(1, 3);
