@@ -2079,6 +2079,49 @@ task automatic link_partner_split_after_hello_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// Retire of a cancelled GO after a record with frame flips
+//--------------------------------------------------------------------------
+
+// The owner's merge takes a non-final record with both frame flips after its
+// GO, then a HELLO cancels the GO before the merge starts. The retire must
+// leave the frame of the patch as it was.
+task automatic link_retire_frame_test();
+  longint ready;
+  logic [31:0] frame_before, frame_after, errors;
+  int ready_round;
+  link_start();
+  read_reg(0, RegFrame, frame_before);
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201);
+  wait_wire(1, KindReady, 0, 0, 4, "READY of dut_b", ready);
+  if (ready < 0) return;
+  ready_round = number_at(0, ready);
+
+  // dut_b's HELLO reaches dut_a in phase 9 of the grant round
+  fork
+    reset_window(1, cycle_at(0, ready_round, 20), cycle_at(0, ready_round + 1, 6));
+    begin
+      wait_number(0, ready_round + 1, 2);
+      link_note("sending a record of ID 1 with both frame flips");
+      queue_record(0, correction(1, 1'b0, 1'b1, 1'b1, 1'b1, session_of[0]));
+    end
+  join
+  if (wire_count(0, KindGo, 0, cycle_at(0, ready_round + 1, 0), cycle) == 0)
+    fail("dut_a sent no GO in the round after the READY");
+  expect_retired(0, 1, 4, "merge whose GO the HELLO cancelled");
+  expect_retired(0, 2, 4, "split of that merge");
+  read_reg(0, RegFrame, frame_after);
+  link_note($sformatf(
+            "FRAME of dut_a is %08h before the merge and %08h after", frame_before, frame_after));
+  if (frame_after !== frame_before) fail("the retire changed the frame");
+  read_reg(0, RegCntDecoderErr, errors);
+  if (errors !== 0) fail($sformatf("dut_a dropped %0d correction records", errors));
+  expect_link_errors(0, 1, 1, "after the cancel");
+  clear_link_cause(0);
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
 task automatic run_link_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2108,6 +2151,7 @@ task automatic run_link_test(input string name, output bit found);
     "link_go_after_hold": link_go_after_hold_test();
     "link_tag_order": link_tag_order_test();
     "link_partner_split_after_hello": link_partner_split_after_hello_test();
+    "link_retire_frame": link_retire_frame_test();
     default: found = 1'b0;
   endcase
 endtask
