@@ -546,7 +546,6 @@ endtask
 // local operations meet on them.
 int random_cross_pairings;
 int random_cross_open[NumLinkTags];
-int random_cross_patches[NumLinkTags][2];
 
 // Owner IDs of cross-instance operations, kept apart from the local ones
 function automatic int free_cross_id(int side, int avoid);
@@ -580,15 +579,6 @@ task automatic push_random_pairing();
   plan.owner_ctx = draw(plan.owner, NumContexts);
   plan.partner_patch = draw(partner, NumPatches);
   plan.partner_ctx = tag;
-
-  // A second pairing on a tag queues behind the first on the same patches,
-  // because the reference model lets two merges of one tag that head their
-  // queues in one decision both take the tag
-  if (random_cross_open[tag] > 0) begin
-    plan.owner_patch   = random_cross_patches[tag][0];
-    plan.partner_patch = random_cross_patches[tag][1];
-  end
-  random_cross_patches[tag] = '{plan.owner_patch, plan.partner_patch};
   plan.merge_id = free_cross_id(plan.owner, -1);
   plan.split_id = free_cross_id(plan.owner, plan.merge_id);
   if (plan.merge_id < 0 || plan.split_id < 0) return;
