@@ -341,6 +341,7 @@ package lsc_model_pkg;
     report_expect_t report_tolerated[NumLinks][NumLinkTags][$];
     longint link_event_cycle;
     int link_events_in_cycle;
+    int link_cycles_shared;
     int retire_ids[$];
     int marked_left;
     bit rx_held_valid[NumLinks];
@@ -765,6 +766,7 @@ package lsc_model_pkg;
         link_events_in_cycle++;
         count(CntLinkErr);
       end
+      if (link_events_in_cycle == 2) link_cycles_shared++;
       raise(IrqLink);
     endfunction
 
@@ -3416,6 +3418,8 @@ package lsc_model_pkg;
           "%s: link beats sent east %0d and west %0d, %0d control beats and %0d reports checked",
           name, link_beats_seen[LinkEast], link_beats_seen[LinkWest], controls_checked,
           reports_checked);
+      if (link_cycles_shared > 0)
+        $display("%s: %0d cycles counted more than one link cause event", name, link_cycles_shared);
       if (report_latency_samples > 0)
         $display(
             "%s: partial reports decoded by the owner at most %0d edges after the last seam beat, over %0d reports",

@@ -1288,6 +1288,9 @@ task automatic link_errors_test();
   // Epoch 1, because a cleared last epoch of 0 would make a late report
   error_beat(report_beat(3, report_field(1'b1, 1'b0, 1'b1, 1'b0, 1'b0)),
              "report with no owner pairing");
+  error_beat(report_beat(2, report_field(1'b1, 1'b0, 1'b1, 1'b0, 1'b0)) | report_beat(
+             3, report_field(1'b1, 1'b0, 1'b1, 1'b0, 1'b0)),
+             "report beat of two unexpected fields");
   for (int kind = 4; kind < 8; kind++)
     error_beat(control_beat(kind, 0, 1'b0, 0), $sformatf("control kind %0d", kind));
 
@@ -2122,6 +2125,41 @@ task automatic link_retire_frame_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// Report timeouts of two tags in the same cycles
+//--------------------------------------------------------------------------
+
+// Two merges run the same rounds, and dut_b reads out past dut_a's deadline
+// plus timeout, so every round of both times out in one cycle. Each timeout
+// must count once.
+task automatic link_timeouts_one_cycle_test();
+  longint go;
+  link_start(20, 40, LinkTimeoutMin);
+
+  // Hold the seam words of both partner contexts to dut_b's deadline
+  for (longint index = round_now(1); index < round_now(1) + 40; index++) begin
+    readout_hook_t hook;
+    hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
+    for (int ctx = 1; ctx <= 2; ctx++) begin
+      hook.at_edge[seam_base(ctx)/16] = 1'b1;
+      hook.at_edge[(seam_base(ctx)+31)/16] = 1'b1;
+    end
+    hooks[1][index] = hook;
+  end
+  push_pair(0, 0, 0, 0, 2, 1, 1, 201);
+  push_pair(0, 1, 4, 2, 4, 2, 3, 203);
+  wait_wire(0, KindGo, 1, 0, 8, "GO of tag 1", go);
+  if (go < 0) return;
+  if (wire_count(0, KindGo, 0, go - 4, go + 4) != 1)
+    fail("the GO of tag 0 did not leave beside the GO of tag 1");
+  expect_commit(0, 1, 1, 20, "merge of tag 0");
+  expect_commit(0, 2, 1, 20, "split of tag 0");
+  expect_commit(0, 3, 1, 20, "merge of tag 1");
+  expect_commit(0, 4, 1, 20, "split of tag 1");
+  expect_link_errors(0, 8, 1, "after four rounds of both tags timed out");
+  link_wrap_up();
+endtask
+
 task automatic run_link_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2152,6 +2190,7 @@ task automatic run_link_test(input string name, output bit found);
     "link_tag_order": link_tag_order_test();
     "link_partner_split_after_hello": link_partner_split_after_hello_test();
     "link_retire_frame": link_retire_frame_test();
+    "link_timeouts_one_cycle": link_timeouts_one_cycle_test();
     default: found = 1'b0;
   endcase
 endtask
