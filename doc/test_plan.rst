@@ -103,8 +103,8 @@ link of ``dut_b``). The neighbor model sends any beat in a chosen cycle,
 including malformed ones, decodes and checks every beat that the block sends,
 and can act as the owner or the partner of one tag, so that you can place a
 report or a GO in an exact phase. The protocol monitor
-(``dv/tb/lsc_link_monitor.sv``), once it is instantiated in ``dv/tb/tb.sv``,
-checks the link between the blocks: HELLO in
+(``dv/tb/lsc_link_monitor.sv``) runs in every test on the link between the
+blocks and on both outer links, and checks what each block sends: HELLO in
 the second cycle after a reset and nothing before it, the format of every
 beat, control beats of a phase-0 decision in phases 1 to 8, reports by phase
 ``D+5`` of their sender, and the epochs of READY, GO, SPLIT-GO and reports.
@@ -132,7 +132,7 @@ merges are left to the reference model.
    * - Merge length as the larger distance, READY and GO values
      - ``link_merge_length``
    * - Every beat of the link error table dropped, counted and raising the
-       link cause
+       link cause, and a report beat of two unexpected fields counted once
      - ``link_errors``
    * - Beats offered in reset, in the first cycle after it and in the quiet
        time, and HELLO timing
@@ -158,6 +158,14 @@ merges are left to the reference model.
        next pairing holds the tag, and after a HELLO has broken it, each with
        a rotation behind it
      - ``link_partner_split_late``, ``link_partner_split_after_hello``
+   * - A record with both frame flips accepted for an owner's merge after its
+       GO, then a HELLO that cancels the GO, so that the retire must leave
+       ``FRAME`` as it was
+     - ``link_retire_frame``
+   * - Two merges on tags 0 and 1 in the same rounds, with the partner's
+       reports later than the owner's timeout, so that two timeouts fall in
+       each of four cycles and count 8
+     - ``link_timeouts_one_cycle``
 
 .. list-table:: Link cover points
    :header-rows: 1
@@ -335,14 +343,19 @@ and the reference model predicts both ends. For a cross-instance merge it
 follows READY, GO and SPLIT-GO as they are seen on the link ports, predicts the
 partner's mask frames and reports and the owner's settlement, timeouts and
 outcome, and checks HELLO in the second cycle after every reset and the cycle in
-which every control beat leaves. It does not follow the cancel and break rules
-of a HELLO that finds a pairing, and it reports an error when a test reaches
-them. It also keeps a partner's split whose pairing has gone in its queue, and
-it lets two merges of one tag that head their queues in one decision both take
-the tag (``link_tag_order``), so the random test below never queues them that
-way. The stimulus draws the partner's half of every cross-instance parity and
-flips some of its results, and the owner's half then realizes the chosen
-outcome, so the decoder model returns the corrections of both halves.
+which every control beat leaves. On a HELLO it cancels the pairings whose
+merge has not started, breaks the others, splits a broken merge at the next
+decision and retires the queued cross-instance instructions of the link. A
+cross-instance split whose pairing has split or was cancelled or broken
+leaves the queue when it heads it, and of two merges of one tag that request
+in one decision only the older takes the tag. A retire changes no frame bit,
+and every event that raises the link cause counts once in ``CNT_LINK_ERR``.
+The cycle and order of retires are free, so the outcome table and the log are
+not compared for 24 cycles after each retire, and the round of a retired ID's
+log entry is taken from either round that this window touches. The stimulus
+draws the partner's half of every cross-instance parity and flips some of its
+results, and the owner's half then realizes the chosen outcome, so the decoder
+model returns the corrections of both halves.
 
 A monitor bound into every block measures, for each partial report that a
 block sends as partner, the edges from its last seam beat to the decode at the
@@ -355,8 +368,8 @@ due in the cycle after edge 2, where edge 1 is the commit that decides it or
 the edge that ends its first armed cycle, and it must be valid then or in the
 first later cycle in which the port is free of older beats. An older
 conditional that is due is never passed by a younger one. Conditionals arm one
-per patch and cycle. When another patch has had more than two instructions
-queued in the 16 cycles before, the model allows exactly the 7 cycles of late
+per patch and cycle. When another patch has had more than three instructions
+queued in the 24 cycles before, the model allows exactly the 7 cycles of late
 arming that the interface specification permits, and no more.
 
 .. list-table::
