@@ -366,7 +366,7 @@ endfunction
 
 task automatic push_cross(input int side, input int opcode, input int patch, input int ctx,
                           input int id, input int role, input int tag);
-  push(side, cross_word(
+  push(side, instr_cross(
        opcode, patch, ctx, id, role, link_of(side), tag, opcode == OpSplit ? PauliZ : PauliX));
   if (role == RoleOwner) add_cross_op(side, id, patch, opcode == OpSplit);
 endtask
@@ -886,8 +886,8 @@ task automatic link_report_timeout_tie_test();
     link_note(
         pass == 0 ? "every report decoded in the timeout cycle" :
                   "report of merge round 2 one cycle late");
-    push(1, cross_word(OpMergeZz, 0, 0, id, RoleOwner, LinkEast, 0, PauliX));
-    push(1, cross_word(OpSplit, 0, 0, id + 1, RoleOwner, LinkEast, 0, PauliZ));
+    push(1, instr_cross(OpMergeZz, 0, 0, id, RoleOwner, LinkEast, 0, PauliX));
+    push(1, instr_cross(OpSplit, 0, 0, id + 1, RoleOwner, LinkEast, 0, PauliZ));
     add_cross_op(1, id, 0, 1'b0);
     add_cross_op(1, id + 1, 0, 1'b1);
     neighbor_e.act_as_partner(0, 3);
@@ -1195,8 +1195,8 @@ task automatic link_merge_length_test();
 
   // dut_b owns a merge with the neighbor model, whose patch has distance 9
   number = number_at(1, cycle);
-  push(1, cross_word(OpMergeZz, 4, 2, 11, RoleOwner, LinkEast, 2, PauliX));
-  push(1, cross_word(OpSplit, 4, 2, 12, RoleOwner, LinkEast, 2, PauliZ));
+  push(1, instr_cross(OpMergeZz, 4, 2, 11, RoleOwner, LinkEast, 2, PauliX));
+  push(1, instr_cross(OpSplit, 4, 2, 12, RoleOwner, LinkEast, 2, PauliZ));
   add_cross_op(1, 11, 4, 1'b0);
   add_cross_op(1, 12, 4, 1'b1);
   neighbor_e.act_as_partner(2, 9);
@@ -1211,8 +1211,8 @@ task automatic link_merge_length_test();
   // dut_a partners a merge owned by the neighbor model on its west link
   number = number_at(0, cycle);
   neighbor_w.act_as_owner(3, 7);
-  push(0, cross_word(OpMergeZz, 6, 2, 240, RolePartner, LinkWest, 3, PauliI));
-  push(0, cross_word(OpSplit, 6, 2, 241, RolePartner, LinkWest, 3, PauliI));
+  push(0, instr_cross(OpMergeZz, 6, 2, 240, RolePartner, LinkWest, 3, PauliI));
+  push(0, instr_cross(OpSplit, 6, 2, 241, RolePartner, LinkWest, 3, PauliI));
   for (int wait_rounds = 0; wait_rounds < 25; wait_rounds++) begin
     if (neighbor_w.own_pairings[3] == 1 && !neighbor_w.own_active[3]) break;
     wait_cycles(RoundCycles);
@@ -1271,8 +1271,8 @@ task automatic link_errors_test();
   link_error_count = 0;
 
   // dut_b holds a partner on tag 0 and owns a merge on tag 1
-  push(1, cross_word(OpMergeZz, 0, 0, 200, RolePartner, LinkEast, 0, PauliI));
-  push(1, cross_word(OpSplit, 0, 0, 201, RolePartner, LinkEast, 0, PauliI));
+  push(1, instr_cross(OpMergeZz, 0, 0, 200, RolePartner, LinkEast, 0, PauliI));
+  push(1, instr_cross(OpSplit, 0, 0, 201, RolePartner, LinkEast, 0, PauliI));
   neighbor_e.wait_beat(KindReady, 0, cycle, 3 * RoundCycles, index);
   if (index < 0) begin
     fail("dut_b sent no READY on tag 0");
@@ -1288,6 +1288,9 @@ task automatic link_errors_test();
   // Epoch 1, because a cleared last epoch of 0 would make a late report
   error_beat(report_beat(3, report_field(1'b1, 1'b0, 1'b1, 1'b0, 1'b0)),
              "report with no owner pairing");
+  error_beat(report_beat(2, report_field(1'b1, 1'b0, 1'b1, 1'b0, 1'b0)) | report_beat(
+             3, report_field(1'b1, 1'b0, 1'b1, 1'b0, 1'b0)),
+             "report beat of two unexpected fields");
   for (int kind = 4; kind < 8; kind++)
     error_beat(control_beat(kind, 0, 1'b0, 0), $sformatf("control kind %0d", kind));
 
@@ -1304,8 +1307,8 @@ task automatic link_errors_test();
              "report with bit 24 set");
 
   // Reports of a running pairing that do not fit its round
-  push(1, cross_word(OpMergeZz, 1, 1, 11, RoleOwner, LinkEast, 1, PauliX));
-  push(1, cross_word(OpSplit, 1, 1, 12, RoleOwner, LinkEast, 1, PauliZ));
+  push(1, instr_cross(OpMergeZz, 1, 1, 11, RoleOwner, LinkEast, 1, PauliX));
+  push(1, instr_cross(OpSplit, 1, 1, 12, RoleOwner, LinkEast, 1, PauliZ));
   add_cross_op(1, 11, 1, 1'b0);
   add_cross_op(1, 12, 1, 1'b1);
   neighbor_e.act_as_partner(1, 3);
@@ -2113,6 +2116,84 @@ task automatic link_hello_at_phase63_split_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// Retire of a cancelled GO after a record with frame flips
+//--------------------------------------------------------------------------
+
+// The owner's merge takes a non-final record with both frame flips after its
+// GO, then a HELLO cancels the GO before the merge starts. The retire must
+// leave the frame of the patch as it was.
+task automatic link_retire_frame_test();
+  longint ready;
+  logic [31:0] frame_before, frame_after, errors;
+  int ready_round;
+  link_start();
+  read_reg(0, RegFrame, frame_before);
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201);
+  wait_wire(1, KindReady, 0, 0, 4, "READY of dut_b", ready);
+  if (ready < 0) return;
+  ready_round = number_at(0, ready);
+
+  // dut_b's HELLO reaches dut_a in phase 9 of the grant round
+  fork
+    reset_window(1, cycle_at(0, ready_round, 20), cycle_at(0, ready_round + 1, 6));
+    begin
+      wait_number(0, ready_round + 1, 2);
+      link_note("sending a record of ID 1 with both frame flips");
+      queue_record(0, correction(1, 1'b0, 1'b1, 1'b1, 1'b1, session_of[0]));
+    end
+  join
+  if (wire_count(0, KindGo, 0, cycle_at(0, ready_round + 1, 0), cycle) == 0)
+    fail("dut_a sent no GO in the round after the READY");
+  expect_retired(0, 1, 4, "merge whose GO the HELLO cancelled");
+  expect_retired(0, 2, 4, "split of that merge");
+  read_reg(0, RegFrame, frame_after);
+  link_note($sformatf(
+            "FRAME of dut_a is %08h before the merge and %08h after", frame_before, frame_after));
+  if (frame_after !== frame_before) fail("the retire changed the frame");
+  read_reg(0, RegCntDecoderErr, errors);
+  if (errors !== 0) fail($sformatf("dut_a dropped %0d correction records", errors));
+  expect_link_errors(0, 1, 1, "after the cancel");
+  clear_link_cause(0);
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
+// Report timeouts of two tags in the same cycles
+//--------------------------------------------------------------------------
+
+// Two merges run the same rounds, and dut_b reads out past dut_a's deadline
+// plus timeout, so every round of both times out in one cycle. Each timeout
+// must count once.
+task automatic link_timeouts_one_cycle_test();
+  longint go;
+  link_start(20, 40, LinkTimeoutMin);
+
+  // Hold the seam words of both partner contexts to dut_b's deadline
+  for (longint index = round_now(1); index < round_now(1) + 40; index++) begin
+    readout_hook_t hook;
+    hook = '{skip: '0, late: '0, at_edge: '0, late_phase: 0};
+    for (int ctx = 1; ctx <= 2; ctx++) begin
+      hook.at_edge[seam_base(ctx)/16] = 1'b1;
+      hook.at_edge[(seam_base(ctx)+31)/16] = 1'b1;
+    end
+    hooks[1][index] = hook;
+  end
+  push_pair(0, 0, 0, 0, 2, 1, 1, 201);
+  push_pair(0, 1, 4, 2, 4, 2, 3, 203);
+  wait_wire(0, KindGo, 1, 0, 8, "GO of tag 1", go);
+  if (go < 0) return;
+  if (wire_count(0, KindGo, 0, go - 4, go + 4) != 1)
+    fail("the GO of tag 0 did not leave beside the GO of tag 1");
+  expect_commit(0, 1, 1, 20, "merge of tag 0");
+  expect_commit(0, 2, 1, 20, "split of tag 0");
+  expect_commit(0, 3, 1, 20, "merge of tag 1");
+  expect_commit(0, 4, 1, 20, "split of tag 1");
+  expect_link_errors(0, 8, 1, "after four rounds of both tags timed out");
+  link_wrap_up();
+endtask
+
 // Dispatch
 `LSC_TEST("link_late_partner_round", link_late_partner_round_test();)
 `LSC_TEST("link_stale_ready", link_stale_ready_test();)
@@ -2141,3 +2222,5 @@ endtask
 `LSC_TEST("link_tag_order", link_tag_order_test();)
 `LSC_TEST("link_partner_split_after_hello", link_partner_split_after_hello_test();)
 `LSC_TEST("link_hello_at_phase63_split", link_hello_at_phase63_split_test();)
+`LSC_TEST("link_retire_frame", link_retire_frame_test();)
+`LSC_TEST("link_timeouts_one_cycle", link_timeouts_one_cycle_test();)
