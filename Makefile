@@ -273,25 +273,21 @@ clean:
 # Mutation runs
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_TIMEOUT ?= 900
-MUTANT_BUILD_TIMEOUT ?= 3600
+MUTANT_TIMEOUT ?= 600
 MUTANT_IDS ?=
-# Verilate only, because the run script compiles each copy itself
-MUTANT_VERILATOR = verilator \
-	$(subst --binary,--cc --main --exe --timing,$(subst -j $(JOBS),,$(VERILATOR_FLAGS))) \
-	--top-module $(TB_TOP) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) $(abspath $(TB_C_SOURCES))
-MUTANT_RUN_ARGS := +test={test} +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
+# Each copy runs in its own folder, so the relative compile cache of sim_run
+# is its own too
+MUTANT_RUN = $(call sim_run,{seed}) +test={test} +seed={seed}
 
 .PHONY: mutants mutant-proofs
 
 # Set MUTANT_IDS to a comma-separated list of ids to run only those rows.
 mutants:
-	@$(call need,verilator make)
+	@$(call need,$(SIM_TOOL) python3)
 	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled dv/mutants/enabled_units \
 		--tests $(TEST_LIST) --build $(BUILD)/mutants --jobs $(JOBS) \
-		--timeout $(MUTANT_TIMEOUT) --build-timeout $(MUTANT_BUILD_TIMEOUT) \
-		--verilator '$(MUTANT_VERILATOR)' --run-args '$(MUTANT_RUN_ARGS)' \
-		$(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+		--timeout $(MUTANT_TIMEOUT) --check '$(sim_check)' --run '$(MUTANT_RUN)' \
+		--error-pattern '$(SIM_ERROR_PATTERN)' $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Prove the rows that the table records as equivalent. It runs outside the
 # per-change checks, because each proof takes many minutes.
