@@ -8,6 +8,7 @@ SIM_CACHE = $(BUILD)/sim/cache
 sim_run = poppy sim --cache $(SIM_CACHE) --threads 1 --timescale 1ns/1ps \
 	--top $(TB_TOP) --seed $(1) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) $(TB_C_SOURCES)
 SIM_ERROR_PATTERN := ^ERROR:|^[^ ]+:[0-9]+: error:
+SIM_COMPILE_ERROR_PATTERN := ^[^ ]+:[0-9]+: error:
 # Compile without running, so that a mutant copy that does not build is told
 # apart from one that fails its test
 sim_check = poppy sim --lint-only --threads 1 --timescale 1ns/1ps \
