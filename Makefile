@@ -287,7 +287,8 @@ mutants:
 	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled dv/mutants/enabled_units \
 		--tests $(TEST_LIST) --build $(BUILD)/mutants --jobs $(JOBS) \
 		--timeout $(MUTANT_TIMEOUT) --check '$(sim_check)' --run '$(MUTANT_RUN)' \
-		--error-pattern '$(SIM_ERROR_PATTERN)' $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+		--error-pattern '$(SIM_ERROR_PATTERN)' --compile-error-pattern '$(SIM_COMPILE_ERROR_PATTERN)' \
+		$(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Prove the rows that the table records as equivalent. It runs outside the
 # per-change checks, because each proof takes many minutes.
