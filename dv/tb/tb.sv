@@ -504,6 +504,8 @@ module tb;
   `include "link_tests.svh"
   `include "sched_tests.svh"
 
+  `include "mutant_tests.svh"
+
   initial begin
 `ifdef VERILATOR
     // Keep running after a mismatch so that the test reports every one of them
