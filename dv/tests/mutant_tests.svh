@@ -19,8 +19,8 @@ task automatic link_parity_report_late_test();
     link_note(
         pass == 0 ? "report of the merge's parity round one cycle late" :
                           "report of the split round one cycle late");
-    push(1, cross_word(OpMergeZz, 0, 0, id, RoleOwner, LinkEast, 0, PauliX));
-    push(1, cross_word(OpSplit, 0, 0, id + 1, RoleOwner, LinkEast, 0, PauliZ));
+    push(1, instr_cross(OpMergeZz, 0, 0, id, RoleOwner, LinkEast, 0, PauliX));
+    push(1, instr_cross(OpSplit, 0, 0, id + 1, RoleOwner, LinkEast, 0, PauliZ));
     add_cross_op(1, id, 0, 1'b0);
     add_cross_op(1, id + 1, 0, 1'b1);
     neighbor_e.act_as_partner(0, 3);
