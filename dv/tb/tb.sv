@@ -429,6 +429,7 @@ module tb;
   `include "regs_tests.svh"
   `include "cross_tests.svh"
   `include "link_tests.svh"
+  `include "coverage_tests.svh"
 
   initial begin
     bit found;
@@ -460,6 +461,7 @@ module tb;
     if (!found) run_regs_test(test_name, found);
     if (!found) run_cross_test(test_name, found);
     if (!found) run_link_test(test_name, found);
+    if (!found) run_coverage_test(test_name, found);
     if (!found) fail($sformatf("no test is called %s", test_name));
     end_test();
   end
