@@ -307,7 +307,7 @@ COVERAGE_EXCLUSIONS := scripts/coverage/exclusions.vlt
 COVERAGE_TARGET := 90
 COVERAGE_RESULTS := $(patsubst %,$(COVERAGE_BUILD)/runs/%.result,$(TEST_RUNS))
 coverage_command = $(subst $(VERILATOR_BIN),$(COVERAGE_BIN),$(verilator_command)) \
-	+verilator+coverage+file+$(@:.result=.dat)
+	+verilator+coverage+file+$(@:.result=.dat) +coverage_instances=$(@:.result=.instances.dat)
 
 .PHONY: coverage coverage-runs coverage-summary
 
@@ -321,7 +321,7 @@ coverage: test-inputs
 	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) coverage-runs || status=$$?; \
 	$(MAKE) SIMULATORS=coverage coverage-summary || status=1; \
 	scripts/coverage/report $(COVERAGE_BUILD)/runs $(COVERAGE_BUILD)/merged.dat \
-		$(COVERAGE_TARGET) || status=1; \
+		$(COVERAGE_TARGET) $(COVERAGE_EXCLUSIONS) || status=1; \
 	exit $$status
 
 coverage-runs: $(COVERAGE_RESULTS)

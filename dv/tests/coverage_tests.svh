@@ -512,3 +512,21 @@ task automatic run_coverage_test(input string name, output bit found);
   endcase
   wait (regs_test_done);
 endtask
+
+`ifdef VERILATOR
+// Write a second coverage file in which every instance and generate index
+// keeps its own count. The default file sums them per source location, so a
+// cover property in a generate loop would count as reached once any index is.
+string coverage_instances_file;
+
+final begin
+  if ($value$plusargs("coverage_instances=%s", coverage_instances_file))
+    $c(
+        "{ VerilatedCovContext* const coverage = Verilated::threadContextp()->coveragep();",
+        " coverage->forcePerInstance(true); coverage->write(",
+        coverage_instances_file,
+        ");",
+        " coverage->forcePerInstance(false); }"
+    );
+end
+`endif
