@@ -517,16 +517,19 @@ endtask
 // Write a second coverage file in which every instance and generate index
 // keeps its own count. The default file sums them per source location, so a
 // cover property in a generate loop would count as reached once any index is.
+// Guard the C++, because builds without coverage lack the counter class.
 string coverage_instances_file;
 
 final begin
   if ($value$plusargs("coverage_instances=%s", coverage_instances_file))
     $c(
+        "\n#if VM_COVERAGE\n",
         "{ VerilatedCovContext* const coverage = Verilated::threadContextp()->coveragep();",
         " coverage->forcePerInstance(true); coverage->write(",
         coverage_instances_file,
         ");",
-        " coverage->forcePerInstance(false); }"
+        " coverage->forcePerInstance(false); }",
+        "\n#endif\n"
     );
 end
 `endif
