@@ -503,8 +503,8 @@ module tb;
   `include "cross_tests.svh"
   `include "link_tests.svh"
   `include "sched_tests.svh"
-
   `include "mutant_tests.svh"
+  `include "coverage_tests.svh"
 
   initial begin
 `ifdef VERILATOR
