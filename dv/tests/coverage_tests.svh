@@ -450,17 +450,17 @@ task automatic irq_enable_alone_test();
 endtask
 
 // Dispatch
-`LSC_TEST("strobe_writes", begin regs_name("strobe_writes"); strobe_writes_test(); end)
+`LSC_TEST("strobe_writes", begin regs_begin("strobe_writes"); strobe_writes_test(); end)
 `LSC_TEST("clear_beside_events",
-          begin regs_name("clear_beside_events"); clear_beside_events_test(); end)
+          begin regs_begin("clear_beside_events"); clear_beside_events_test(); end)
 `LSC_TEST("counter_resaturation",
-          begin regs_name("counter_resaturation"); counter_resaturation_test(); end)
-`LSC_TEST("reset_lengths", begin regs_name("reset_lengths"); reset_lengths_test(); end)
+          begin regs_begin("counter_resaturation"); counter_resaturation_test(); end)
+`LSC_TEST("reset_lengths", begin regs_begin("reset_lengths"); reset_lengths_test(); end)
 `LSC_TEST("measure_reuse_timing",
-          begin regs_name("measure_reuse_timing"); measure_reuse_timing_test(); end)
+          begin regs_begin("measure_reuse_timing"); measure_reuse_timing_test(); end)
 `LSC_TEST("log_read_at_commit",
-          begin regs_name("log_read_at_commit"); log_read_at_commit_test(); end)
-`LSC_TEST("irq_enable_alone", begin regs_name("irq_enable_alone"); irq_enable_alone_test(); end)
+          begin regs_begin("log_read_at_commit"); log_read_at_commit_test(); end)
+`LSC_TEST("irq_enable_alone", begin regs_begin("irq_enable_alone"); irq_enable_alone_test(); end)
 
 `ifdef VERILATOR
 // Write a second coverage file in which every instance and generate index

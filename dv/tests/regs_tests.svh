@@ -276,14 +276,9 @@ task automatic regs_start_helpers();
   end
 endtask
 
-// Name the test in its messages
-task automatic regs_name(input string name);
-  regs_test_name = name;
-endtask
-
 // Name the test and start its helpers
 task automatic regs_begin(input string name);
-  regs_name(name);
+  regs_test_name = name;
   regs_start_helpers();
 endtask
 
