@@ -28,7 +28,7 @@ BUILD := build
 ifndef JOBS
 JOBS := $(shell nproc)
 endif
-TEST_TIMEOUT ?= 1200
+TEST_TIMEOUT ?= 2400
 
 # Reference flow
 PDK_ROOT ?= /opt/pdk
@@ -44,11 +44,17 @@ DONT_USE_CELLS := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 
 include tools/tools.mk
 
-# Verilator testbench build
+# Verilator testbench build. One build with coverage counters serves make test
+# and make coverage. Each file is compiled alone and without optimization,
+# because the optimized build of the testbench took far longer to compile than
+# its tests take to run.
 VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_BIN := $(VERILATOR_DIR)/obj/V$(TB_TOP)
+COVERAGE_EXCLUSIONS := scripts/coverage/exclusions.vlt
 VERILATOR_FLAGS := --binary --assert --timing --timescale 1ns/1ps \
-	--x-assign unique --x-initial unique -Wno-fatal -j $(JOBS)
+	--x-assign unique --x-initial unique -Wno-fatal -j $(JOBS) \
+	--coverage-line --coverage-user $(COVERAGE_EXCLUSIONS) --output-groups 0 \
+	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VERILATOR_ERROR_PATTERN := %(Error|Fatal)
 
 # Test runs, one per test, seed and simulator
@@ -62,7 +68,8 @@ run_seed = $(patsubst .%,%,$(suffix $(1)))
 sim_command = $(call sim_run,$(call run_seed,$*)) \
 	+test=$(call run_name,$*) +seed=$(call run_seed,$*)
 verilator_command = $(VERILATOR_BIN) +test=$(call run_name,$*) +seed=$(call run_seed,$*) \
-	+verilator+seed+$(call run_seed,$*) +verilator+rand+reset+2
+	+verilator+seed+$(call run_seed,$*) +verilator+rand+reset+2 \
+	+verilator+coverage+file+$(@:.result=.dat) +coverage_instances=$(@:.result=.instances.dat)
 
 # Leave files taken from elsewhere as they came
 FORMAT_FILES = $(shell find rtl dv -path dv/tests/fixtures -prune -o \
@@ -301,47 +308,29 @@ mutant-proofs:
 # Line, branch and cover point coverage
 
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_BIN := $(COVERAGE_BUILD)/obj/V$(TB_TOP)
-COVERAGE_EXCLUSIONS := scripts/coverage/exclusions.vlt
 COVERAGE_TARGET := 90
-COVERAGE_RESULTS := $(patsubst %,$(COVERAGE_BUILD)/runs/%.result,$(TEST_RUNS))
-coverage_command = $(subst $(VERILATOR_BIN),$(COVERAGE_BIN),$(verilator_command)) \
-	+verilator+coverage+file+$(@:.result=.dat) +coverage_instances=$(@:.result=.instances.dat)
+VERILATOR_RESULTS := $(patsubst %,$(VERILATOR_DIR)/runs/%.result,$(TEST_RUNS))
 
-.PHONY: coverage coverage-runs coverage-summary
+.PHONY: coverage verilator-runs coverage-summary
 
-# Run every test with coverage counters, then judge the runs as make test
-# does and the merged totals against the target.
+# Merge the coverage of every Verilator run that passed and check the totals
+# against the target. The runs of make test are reused when they are newer
+# than the testbench build, and the missing ones run first.
 coverage: test-inputs
 	@$(call need,verilator_coverage)
-	@rm -rf $(COVERAGE_BUILD)/runs
 	@echo "coverage: $(words $(TEST_RUNS)) tests in Verilator with coverage counters"
+	@mkdir -p $(COVERAGE_BUILD)
 	@status=0; \
-	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) coverage-runs || status=$$?; \
-	$(MAKE) SIMULATORS=coverage coverage-summary || status=1; \
-	scripts/coverage/report $(COVERAGE_BUILD)/runs $(COVERAGE_BUILD)/merged.dat \
+	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) verilator-runs || status=$$?; \
+	$(MAKE) SIMULATORS=verilator coverage-summary || status=1; \
+	scripts/coverage/report $(VERILATOR_DIR)/runs $(COVERAGE_BUILD)/merged.dat \
 		$(COVERAGE_TARGET) $(COVERAGE_EXCLUSIONS) || status=1; \
 	exit $$status
 
-coverage-runs: $(COVERAGE_RESULTS)
+verilator-runs: $(VERILATOR_RESULTS)
 
 coverage-summary:
 	@bash -c "$$TEST_SUMMARY"
-
-$(COVERAGE_BUILD)/runs/%.result: $(COVERAGE_BIN)
-	$(call run_test,coverage,$(coverage_command),$(VERILATOR_ERROR_PATTERN))
-
-# Compile one file per module without optimization, because the grouped
-# files of the counting build take far longer to compile than the tests run.
-$(COVERAGE_BIN): FORCE
-	@mkdir -p $(@D)
-	@echo "coverage: building the testbench in Verilator with coverage counters"
-	@verilator $(VERILATOR_FLAGS) --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS) \
-		--output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-		--top-module $(TB_TOP) $(TB_DEFINES) $(addprefix -f ,$(SIM_LISTS)) \
-		$(abspath $(TB_C_SOURCES)) -Mdir $(@D) -o $(@F) > $(COVERAGE_BUILD)/build.log 2>&1 \
-		|| { tail -n 20 $(COVERAGE_BUILD)/build.log; \
-			echo "coverage: the Verilator build failed, see $(COVERAGE_BUILD)/build.log"; exit 1; }
 
 # Link protocol models, run outside the per-change checks
 
