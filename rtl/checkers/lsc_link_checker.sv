@@ -17,6 +17,8 @@ module lsc_link_checker
     input link_ctl_t                      ctl_tx_beat  [NumLinks][NumLinkTags],
     input link_report_t                   tx_report    [NumLinks][NumLinkTags],
     input logic                           rx_valid     [NumLinks],
+    input link_tag_t                      rx_tag       [NumLinks],
+    input link_ctl_t                      rx_beat      [NumLinks],
     input link_report_t                   rx_report    [NumLinks][NumLinkTags],
     input logic                           ctl_hello    [NumLinks],
     input logic                           rep_hello    [NumLinks],
@@ -162,6 +164,13 @@ module lsc_link_checker
     ) <= 1)
     else $error("link %0d: one beat decoded as several", l);
 
+    // Keep the receive fields at zero without a received control beat, so
+    // that no stale tag or kind reaches the scheduler
+    a_rx_idle_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !rx_valid[l] |-> rx_tag[l] == '0 && rx_beat[l] == '0)
+    else $error("link %0d: receive fields set without a received control beat", l);
+
     a_error_from_beat :
     assert property (@(posedge clk) disable iff (!rst_n) live_q && link_error[l] |-> port_valid_q[l])
     else $error("link %0d: link error without a received beat", l);
@@ -250,6 +259,8 @@ bind lsc_link lsc_link_checker u_checker (
     .ctl_tx_beat  (ctl.tx_beat),
     .tx_report    (rep.tx_report),
     .rx_valid     (ctl.rx_valid),
+    .rx_tag       (ctl.rx_tag),
+    .rx_beat      (ctl.rx_beat),
     .rx_report    (rep.rx_report),
     .ctl_hello    (ctl.hello),
     .rep_hello    (rep.hello),
