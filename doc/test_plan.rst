@@ -448,3 +448,62 @@ frame or a commit.
        The split's final record is accepted in phase 63, so that it commits
        at the edge that starts the second rotation. The frame must end as I
        with the identity transform.
+   * - ``late_frame_table_hold``
+     - Both blocks write the table change of ``late_frame_table``. The late
+       frame of dut_a ends in phase 62, so the new table takes effect at the
+       next phase 0. That of dut_b ends in phase 63, so its table waits a
+       round and the decision at that phase 0 uses the old one.
+
+Further link cases
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``link_hello_at_phase63_split``
+     - The partner of a merge of length 3 resets in its first merge round, so
+       that the owner decodes its HELLO in phase 63. The owner's split of the
+       broken merge is still decided at the next phase 0, so the owner merges
+       in two rounds and splits in the third.
+   * - ``link_parity_report_late``
+     - The partner's report of the merge's parity round, then of the split
+       round, arrives one cycle after the link timeout. The owner must settle
+       the round as erased, raise one link error and commit the operation as
+       unreliable.
+
+Coverage closing tests
+======================
+
+These tests reach cover points that the other tests leave unreached. They are
+checked by the reference model like every other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``strobe_writes``
+     - Every read-write register written through each byte strobe alone,
+       with the range checks at and beside their limits.
+   * - ``clear_beside_events``
+     - Clears of the decoder cause and of ``CNT_DECODER_ERR`` from 10 cycles
+       before to 8 cycles after a dropped record.
+   * - ``counter_resaturation``
+     - ``CNT_BEAT_TAG`` and ``CNT_DECODER_ERR`` saturated, cleared and
+       counting again.
+   * - ``reset_lengths``
+     - Resets of 1 to 12 cycles on each block alone, with lane beats and a
+       record offered inside the reset and in the cycle in which it ends.
+   * - ``measure_reuse_timing``
+     - A measure that reuses the ID of a measure about to commit, pushed from
+       6 cycles before to 4 cycles after the final record that commits it.
+   * - ``log_read_at_commit``
+     - The log filled to 32 entries, then read beside further commits from 6
+       cycles before to 6 after.
+   * - ``irq_enable_alone``
+     - Late round, map conflict and log overflow raised, with ``irq`` driven
+       through each of their enables alone.
