@@ -2100,7 +2100,10 @@ package lsc_model_pkg;
       if (deadline_write_cycle < cycle - 1) deadline_active = deadline_shadow;
       if (link_timeout_write_cycle < cycle - 1) link_timeout_active = link_timeout;
       if (patch_table_pending && patch_write_cycle < cycle - 1) begin
-        if (mask_busy_now()) note("patch table held back one round by a mask frame in flight");
+        // The table waits while the frame of this round was still being sent
+        // in phase 63
+        if (mask_busy_now() || (mask_done.exists(k) && mask_done[k] >= cycle - 1))
+          note("patch table held back one round by a mask frame in flight");
         else apply_patch_table();
       end
 
