@@ -436,7 +436,7 @@ frame or a commit.
    * - Test
      - Stimulus and check
    * - ``late_frame_table``, ``late_frame_swap``
-     - The mask sink holds the frame of a round so that it ends in phase 63
+     - The mask sink holds the frame of a round so that it ends in phase 62
        on dut_a and in phase 4 of the next round on dut_b, where the frame
        after it is skipped. Meanwhile a patch is disabled with a rotation
        queued on it and another is enabled with a rotation waiting, or an

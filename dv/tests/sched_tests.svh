@@ -7,7 +7,7 @@
 // In round index 4 the test pushes a rotation on patch 5, disables patch 5
 // and enables patch 6, whose rotation has waited since the start. The mask
 // sink is stalled from phase 50 of round index 3 and released so that the
-// frame of round index 5 ends in phase 63 of round index 4 (dut_a) or in
+// frame of round index 5 ends in phase 62 of round index 4 (dut_a) or in
 // phase 4 of round index 5 (dut_b). On dut_a the new table takes effect at
 // the next phase 0 and the decisions there use it. On dut_b the frame is
 // still being sent at that phase 0, so the decisions there use the old table
@@ -47,7 +47,7 @@ task automatic late_table_side(input int side, input bit swap);
   int release_phase, frame, table_number, first_new;
   longint last_beat;
   logic [31:0] data;
-  release_phase = side == 0 ? 47 : 52;
+  release_phase = side == 0 ? 46 : 52;
   model[side].allow_late = 1'b1;
   model[side].allow_lost = 1'b1;
 
