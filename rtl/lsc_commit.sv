@@ -357,16 +357,31 @@ module lsc_commit
   end
 
   // Count free entries and list the first four
+  typedef logic [AllocPorts:0] tally_t;
+
+  localparam int unsigned TallyLevels = $clog2(CommitEntries);
+
   entry_vec_t            base_free;
-  logic       [EntryW:0] base_rank       [CommitEntries];
+  tally_t                tally           [TallyLevels+1] [CommitEntries];
+  tally_t                base_below      [CommitEntries];
   logic       [EntryW:0] base_count;
   entry_t                base_idx        [   AllocPorts];
   entry_vec_t            freed;
   logic                  freed_any;
-  logic       [EntryW:0] freed_rank;
+  tally_t                freed_below;
   entry_t                freed_idx;
   logic       [EntryW:0] free_count_next;
   entry_t                free_idx_next   [   AllocPorts];
+
+  // Add two counts held as thermometers
+  function automatic tally_t tally_add(tally_t a, tally_t b);
+    tally_add = '0;
+    for (int j = 0; j <= AllocPorts; j++) begin
+      for (int i = 0; i <= j; i++) begin
+        tally_add[j] |= a[i] & b[j-i];
+      end
+    end
+  endfunction
 
   // List the entries that are free without this cycle's commit first, then
   // slot the committed entry in at its rank. The ranks are counted from flops
@@ -378,19 +393,39 @@ module lsc_commit
   assign base_free = ~ent_valid;
   assign freed = commit_vec;
 
+  // Count free entries below each entry
+  // Each rank is a thermometer that saturates at the list length (bit j is set
+  // when at least j entries are free), summed by a prefix tree of depth four.
+  // A binary count per entry ripples through too many adders for the clock.
   always_comb begin
     for (int e = 0; e < CommitEntries; e++) begin
-      base_rank[e] = (EntryW + 1)'($countones(base_free & entry_vec_t'((1 << e) - 1)));
+      tally[0][e] = tally_t'({base_free[e], 1'b1});
+    end
+    for (int l = 0; l < TallyLevels; l++) begin
+      for (int e = 0; e < CommitEntries; e++) begin
+        tally[l+1][e] = tally[l][e];
+      end
+      for (int e = 1 << l; e < CommitEntries; e++) begin
+        tally[l+1][e] = tally_add(tally[l][e], tally[l][e-(1<<l)]);
+      end
     end
   end
 
-  assign base_count = base_rank[CommitEntries-1] + (EntryW + 1)'(base_free[CommitEntries-1]);
+  always_comb begin
+    base_below[0] = tally_t'(1);
+    for (int e = 1; e < CommitEntries; e++) begin
+      base_below[e] = tally[TallyLevels][e-1];
+    end
+  end
 
+  assign base_count = (EntryW + 1)'($countones(base_free));
+
+  // Pick the free entry of each rank
   always_comb begin
     for (int k = 0; k < AllocPorts; k++) begin
       base_idx[k] = '0;
       for (int e = 0; e < CommitEntries; e++) begin
-        if (base_free[e] && (base_rank[e] == (EntryW + 1)'(k))) begin
+        if (base_free[e] && base_below[e][k] && !base_below[e][k+1]) begin
           base_idx[k] |= entry_t'(e);
         end
       end
@@ -398,12 +433,12 @@ module lsc_commit
   end
 
   always_comb begin
-    freed_any  = |freed;
-    freed_rank = '0;
-    freed_idx  = '0;
+    freed_any   = |freed;
+    freed_below = '0;
+    freed_idx   = '0;
     for (int e = 0; e < CommitEntries; e++) begin
       if (freed[e]) begin
-        freed_rank |= base_rank[e];
+        freed_below |= base_below[e];
         freed_idx |= entry_t'(e);
       end
     end
@@ -412,12 +447,12 @@ module lsc_commit
   // Merge the committed entry into the list
   always_comb begin
     free_count_next  = base_count + (EntryW + 1)'(freed_any);
-    free_idx_next[0] = (freed_any && freed_rank == '0) ? freed_idx : base_idx[0];
+    free_idx_next[0] = (freed_any && !freed_below[1]) ? freed_idx : base_idx[0];
     for (int k = 1; k < AllocPorts; k++) begin
       free_idx_next[k] = base_idx[k];
-      if (freed_any && freed_rank == (EntryW + 1)'(k)) begin
+      if (freed_any && freed_below[k] && !freed_below[k+1]) begin
         free_idx_next[k] = freed_idx;
-      end else if (freed_any && freed_rank < (EntryW + 1)'(k)) begin
+      end else if (freed_any && !freed_below[k]) begin
         free_idx_next[k] = base_idx[k-1];
       end
     end
