@@ -57,8 +57,9 @@ VERILATOR_FLAGS := --binary --assert --timing --timescale 1ns/1ps \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VERILATOR_ERROR_PATTERN := %(Error|Fatal)
 
-# Test runs, one per test, seed and simulator
-SIMULATORS := sim verilator
+# Test runs, one per test, seed and simulator. Verilator comes first, so that
+# its long build starts at once and the simulator's runs fill the other jobs.
+SIMULATORS := verilator sim
 TEST_RUNS := $(shell awk '{ sub(/\#.*/, "") } NF == 2 { print $$1 "." $$2 }' \
 	$(TEST_LIST) 2> /dev/null)
 RESULTS := $(foreach simulator,$(SIMULATORS), \
