@@ -422,7 +422,12 @@ leaves. The queue refills these registers from the payload array, one read
 per cycle for all patches in turn. Three registers let a run of conditionals
 on one patch arm one per cycle, although a read takes two cycles to reach the
 head. The head is never bypassed from the read data, because the grant path
-from the head registers has no slack to spare.
+from the head registers has no slack to spare. The payload index at the head
+of every index queue is held in a register and looked up a cycle ahead, so the
+read address takes only the turn-by-turn pick of a patch and an 8-to-1 select.
+While a queue has no entry waiting for a read, that register holds the lowest
+free entry, which is where the next push is written, so the push strobe does
+not reach it.
 
 Push
 ----

@@ -34,6 +34,7 @@ module lsc_sched_queue
   logic    [       QueueW:0] fifo_count   [NumPatches];
   logic    [       QueueW:0] unfetched    [NumPatches];
   qidx_t                     first        [NumPatches];
+  qidx_t                     first_next   [NumPatches];
 
   // Head and look-ahead registers, slot 0 the head
   logic    [  HeadSlots-1:0] slot_valid   [NumPatches];
@@ -54,6 +55,7 @@ module lsc_sched_queue
   logic    [ NumPatches-1:0] arrive;
   logic    [ NumPatches-1:0] direct;
   logic    [ NumPatches-1:0] room;
+  logic    [ NumPatches-1:0] eligible;
   logic    [  HeadSlots-1:0] kept_valid   [NumPatches];
   qidx_t                     kept_entry   [NumPatches] [ HeadSlots];
   queued_t                   kept_payload [NumPatches] [ HeadSlots];
@@ -215,15 +217,44 @@ module lsc_sched_queue
     read_en = 1'b0;
     read_patch = '0;
     for (int p = 0; p < NumPatches; p++) begin
-      first[p] = fifo_mem[p][fetch_ptr[p]];
+      eligible[p] = unfetched[p] != '0 && room[p];
     end
     for (int i = NumPatches - 1; i >= 0; i--) begin
       patch_t candidate;
       candidate = refill_next + patch_t'(i);
-      if (unfetched[candidate] != '0 && room[candidate]) begin
+      if (eligible[candidate]) begin
         read_en = 1'b1;
         read_patch = candidate;
       end
+    end
+  end
+
+  // Look up each queue head a cycle ahead. The head index is held in a
+  // register to keep the index queue read off the payload read address. It
+  // matters only while the queue holds an entry not yet fetched, so it takes
+  // the lowest free entry whenever no such entry will be left, and the late
+  // push strobe stays out of it.
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      logic fetch_here;
+      fetch_here = read_en && read_patch == patch_t'(p);
+      if (unfetched[p] == '0 || (fetch_here && unfetched[p] == (QueueW + 1)'(1))) begin
+        first_next[p] = alloc_idx;
+      end else if (fetch_here) begin
+        first_next[p] = fifo_mem[p][fetch_ptr[p]+1'b1];
+      end else begin
+        first_next[p] = fifo_mem[p][fetch_ptr[p]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPatches; p++) begin
+        first[p] <= '0;
+      end
+    end else begin
+      first <= first_next;
     end
   end
 
