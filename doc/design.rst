@@ -330,19 +330,15 @@ A change that comes later takes part in the next boundary. In the final stage
 a request is granted when its context was free at ranking or is free now, and
 its count of older entry takers, plus the older local takers of contexts freed
 since the ranking, is below the free entry count. A cross-instance request
-that needs an entry (GO, SPLIT-GO or a broken owner's split) counts every
-older local request whose context may still be released as taking an entry, so
-that its control beat does not wait for the late terms on its way to the link
-endpoint. A request withdrawn by a HELLO in phase 62 or 63 is left out of that
-count. For a HELLO in the phase-0 cycle itself the request unit registers the
-counts of older entry takers of every request once for every set of links that
-the HELLO can withdraw (none, east, west, both), and the final stage takes the
-set of the HELLO strobes of that cycle through a 4-to-1 select, so a withdrawn
-request holds no entry against a younger local one. The count of a
-cross-instance request has no such select, because the HELLO strobe would then
-start the path from the grant to the link endpoint's control queue, which has
-no slack to spare. It still counts a request on the other link that the HELLO
-withdraws.
+that needs an entry (GO, SPLIT-GO or a broken owner's split) is counted in the
+same way as a local one, so an older local request whose context is still open
+in the phase-0 cycle takes no entry from it. A request withdrawn by a HELLO in
+phase 62 or 63 is left out of every count. For a HELLO in the phase-0 cycle
+itself the request unit registers the counts of older entry takers of every
+request once for every set of links that the HELLO can withdraw (none, east,
+west, both), and the final stage takes the set of the HELLO strobes of that
+cycle through a 4-to-1 select, so a withdrawn request holds no entry against a
+younger request of either kind.
 
 The split of an owner's merge that a HELLO broke requests at every boundary
 from the first one after the HELLO, in any merge or merged round. A HELLO in

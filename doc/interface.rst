@@ -576,8 +576,7 @@ phase 62 or 63 withdraws the other cross-instance requests of its link from the
 phase-0 decision that follows, and one decoded in the phase-0 cycle withdraws
 all of them. A withdrawn request takes no commit entry, and the younger local
 requests of that decision are given the free entries as if it had not been
-raised. A younger cross-instance request on the other link still counts a
-request that a HELLO withdraws in the phase-0 cycle as taking an entry.
+raised.
 
 Every cross-instance merge on that link that is queued at the HELLO, and every
 cross-instance split whose pairing is gone, leaves the queue once it heads it

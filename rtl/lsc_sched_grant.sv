@@ -97,7 +97,6 @@ module lsc_sched_grant
   logic         [NumPatches-1:0] sure;
   logic         [NumPatches-1:0] late;
   logic         [ CountBits-1:0] older_sure    [NumPatches];
-  logic         [ CountBits-1:0] older_all     [NumPatches];
   logic         [NumPatches-1:0] take_sel      [    NumCtx];
   logic         [NumPatches-1:0] split_sel     [    NumCtx];
   dist_t                         length        [NumPatches];
@@ -213,7 +212,6 @@ module lsc_sched_grant
       .hello        (hello),
       .hello_prev   (hello_prev),
       .older_sure   (older_sure),
-      .older_all    (older_all),
       .take_sel     (take_sel),
       .split_sel    (split_sel),
       .older_late   (older_late),
@@ -252,8 +250,7 @@ module lsc_sched_grant
 
   // Grant at the boundary. The requests were ranked in the cycle before, so
   // only a context freed since then, the free entry count and a HELLO of this
-  // cycle remain. Such a HELLO withdraws the link's requests, but they still
-  // count against the entries of younger requests, to keep this stage short.
+  // cycle remain.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       logic ok;
@@ -267,11 +264,10 @@ module lsc_sched_grant
       end
       masked = linked[i] && hello[instr[i].link_west];
       ok = (sure[i] || (late[i] && ctx_free[instr[i].ctx])) && !masked;
-      // A cross-instance request counts every older late candidate as taking
-      // an entry, so that its control beat does not wait for the late terms
-      // on its way to the link endpoint.
+      // A cross-instance request counts only the older late candidates whose
+      // context is free in this cycle, as a local request does.
       grant_link[i] = boundary && linked[i] && sure[i] && !hello[instr[i].link_west] &&
-          (!needs_entry[i] || (EntryW + 1)'(older_all[i]) < alloc.free_count);
+          (!needs_entry[i] || entry_ok[i]);
       grant[i] = linked[i] ? grant_link[i] : boundary && ok && (!needs_entry[i] || entry_ok[i]);
       grant_local[i] = grant[i] && !linked[i];
     end

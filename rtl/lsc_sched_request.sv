@@ -41,7 +41,6 @@ module lsc_sched_request
     output logic     [NumPatches-1:0] sure,
     output logic     [NumPatches-1:0] late,
     output logic     [           3:0] older_sure   [NumPatches],
-    output logic     [           3:0] older_all    [NumPatches],
     output logic     [    NumCtx-1:0] older_late   [NumPatches],
     output logic     [NumPatches-1:0] take_sel     [    NumCtx],
     output logic     [NumPatches-1:0] split_sel    [    NumCtx],
@@ -227,7 +226,6 @@ module lsc_sched_request
         for (int m = 0; m < NumWithdraw; m++) begin
           older_sure_by[i][m] <= '0;
         end
-        older_all[i]  <= '0;
         older_late[i] <= '0;
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -238,22 +236,16 @@ module lsc_sched_request
       sure <= sure_next;
       late <= late_next;
       for (int i = 0; i < NumPatches; i++) begin
-        logic   [NumCtx-1:0] late_ctx;
-        count_t              all_count;
-        late_ctx  = '0;
-        all_count = '0;
+        logic [NumCtx-1:0] late_ctx;
+        late_ctx = '0;
         for (int j = 0; j < NumPatches; j++) begin
           if (j != i && older[j][i]) begin
             if (cand_late[j]) begin
               late_ctx[instr[j].ctx] = 1'b1;
             end
-            if (cand_sure[j] || cand_late[j]) begin
-              all_count += 1'b1;
-            end
           end
         end
         older_late[i] <= late_ctx;
-        older_all[i]  <= all_count;
 
         // Count once for every set of links that a HELLO may withdraw
         for (int m = 0; m < NumWithdraw; m++) begin
