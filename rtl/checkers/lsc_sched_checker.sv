@@ -47,6 +47,10 @@ module lsc_sched_checker
     input logic      [      QueueW:0] queue_level,
     input logic      [QueueDepth-1:0] live,
     input logic      [      QueueW:0] fifo_count        [NumPatches],
+    input logic      [      QueueW:0] unfetched         [NumPatches],
+    input qidx_t                      fetch_ptr         [NumPatches],
+    input qidx_t                      fetch_first       [NumPatches],
+    input qidx_t                      fifo_mem          [NumPatches][ QueueDepth],
     input logic      [NumPatches-1:0] pop,
     input logic      [NumPatches-1:0] head_valid,
     input logic                       frame_start,
@@ -246,6 +250,11 @@ module lsc_sched_checker
 
     a_fifo_pop :
     assert property (@(posedge clk) disable iff (!rst_n) pop[p] |-> head_valid[p]);
+
+    // Check the registered head index wherever a refill may read it
+    a_fifo_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unfetched[p] != '0 |-> fetch_first[p] == fifo_mem[p][fetch_ptr[p]]);
   end
 
   // Mask buffer takes one beat per cycle and never overflows
@@ -353,6 +362,10 @@ bind lsc_sched lsc_sched_checker u_checker (
     .queue_level       (ctrl.queue_level),
     .live              (u_queue.occupied),
     .fifo_count        (u_queue.fifo_count),
+    .unfetched         (u_queue.unfetched),
+    .fetch_ptr         (u_queue.fetch_ptr),
+    .fetch_first       (u_queue.first),
+    .fifo_mem          (u_queue.fifo_mem),
     .pop               (pop),
     .head_valid        (u_queue.head_valid),
     .frame_start       (u_mask.frame_start),
