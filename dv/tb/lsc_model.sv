@@ -2313,14 +2313,10 @@ package lsc_model_pkg;
         if (patches[p].split_at == n) begin
           int c;
           c = patches[p].merge_context;
-          patches[p].kind = KindSplit;
-          patches[p].first = n;
-          patches[p].last = n;
-          patches[p].merged = 1'b0;
+          split_patch(p, n);
           patches[p].split_at = Never;
           contexts[c].merge_open = 1'b0;
-          contexts[c].active_to = n;
-          contexts[c].free_round = n + 2;
+          end_context(c, n);
           for (int l = 0; l < NumLinks; l++)
           for (int t = 0; t < NumLinkTags; t++)
           if (pairings[l][t].role == RoleOwner && pairings[l][t].patch == p
@@ -2341,12 +2337,8 @@ package lsc_model_pkg;
 
         // Leave a broken pairing with a split and no more reports
         if (pairings[l][t].broken) begin
-          patches[p].kind = KindSplit;
-          patches[p].first = n;
-          patches[p].last = n;
-          patches[p].merged = 1'b0;
-          contexts[c].active_to = n;
-          contexts[c].free_round = n + 2;
+          split_patch(p, n);
+          end_context(c, n);
           contexts[c].pairing_hold = 1'b0;
           pairings[l][t] = idle_pairing();
           trace($sformatf("broken partner merge of tag %0d splits in round %0d", t, round_number(n)
@@ -2371,12 +2363,8 @@ package lsc_model_pkg;
             trace($sformatf("partner merge of tag %0d starts in round %0d", t, round_number(n)));
           end
           PairSplitGo: begin
-            patches[p].kind = KindSplit;
-            patches[p].first = n;
-            patches[p].last = n;
-            patches[p].merged = 1'b0;
-            contexts[c].active_to = n;
-            contexts[c].free_round = n + 2;
+            split_patch(p, n);
+            end_context(c, n);
             pairings[l][t].step = PairSplit;
             pairings[l][t].split_round = n;
             if (patch_queue[p].size() > 0 && instrs.exists(
@@ -2514,14 +2502,10 @@ package lsc_model_pkg;
       pairings[l][t].step = PairSplit;
       pairings[l][t].split_round = n;
       pairings[l][t].split_id = instr.id;
-      patches[p].kind = KindSplit;
-      patches[p].first = n;
-      patches[p].last = n;
-      patches[p].merged = 1'b0;
+      split_patch(p, n);
       patches[p].split_at = Never;
       contexts[c].merge_open = 1'b0;
-      contexts[c].active_to = n;
-      contexts[c].free_round = n + 2;
+      end_context(c, n);
       void'(patch_queue[p].pop_front());
       retired.push_back(instr.seq);
       instr.ctx = c;
@@ -2590,20 +2574,30 @@ package lsc_model_pkg;
       new_op(instr, KindMerge, n, n + d - 1);
     endfunction
 
+    // Put a patch in its split round
+    function void split_patch(int p, longint n);
+      patches[p].kind   = KindSplit;
+      patches[p].first  = n;
+      patches[p].last   = n;
+      patches[p].merged = 1'b0;
+    endfunction
+
+    // End a context's active rounds with round n and free it two rounds later
+    function void end_context(int c, longint n);
+      contexts[c].active_to  = n;
+      contexts[c].free_round = n + 2;
+    endfunction
+
     function void grant_split(instr_t instr, longint n);
       retired.push_back(instr.seq);
       for (int i = 0; i < 2; i++) begin
         int p;
         p = i == 0 ? instr.patch_a : instr.patch_b;
-        patches[p].kind = KindSplit;
-        patches[p].first = n;
-        patches[p].last = n;
-        patches[p].merged = 1'b0;
+        split_patch(p, n);
         void'(patch_queue[p].pop_front());
       end
       contexts[instr.ctx].merge_open = 1'b0;
-      contexts[instr.ctx].active_to  = n;
-      contexts[instr.ctx].free_round = n + 2;
+      end_context(instr.ctx, n);
       new_op(instr, KindSplit, n, n);
     endfunction
 
