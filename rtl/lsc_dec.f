@@ -1,0 +1,18 @@
+rtl/lsc_dec_pkg.sv
+rtl/lsc_dec_cfg_if.sv
+rtl/lsc_dec_gwr_if.sv
+rtl/lsc_dec_gword_if.sv
+rtl/lsc_dec_gvert_if.sv
+rtl/lsc_dec_optab_if.sv
+rtl/lsc_dec_lwr_if.sv
+rtl/lsc_dec_lrd_if.sv
+rtl/lsc_dec_win_if.sv
+rtl/lsc_dec_corr_if.sv
+rtl/lsc_dec_event_if.sv
+rtl/lsc_dec_regs.sv
+rtl/lsc_dec_graph.sv
+rtl/lsc_dec_ingest.sv
+rtl/lsc_dec_layers.sv
+rtl/lsc_dec_engine.sv
+rtl/lsc_dec_commit.sv
+rtl/lsc_dec_top.sv
