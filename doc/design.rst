@@ -370,7 +370,14 @@ phase-0 cycle.
 A correction record accepted at edge 0 is matched and, if its entry is
 complete, committed at edge 1. ``commit_bus`` is valid in the following cycle.
 The feed-forward unit decides and selects in that cycle and registers the issue
-beat at edge 2. The frame applies the commit's update at edge 2.
+beat at edge 2. The frame applies the commit's update at edge 2. The outcome
+table and the outcome log take the commit at edge 1, the commit edge, as the
+interface requires. For the log the commit unit drives
+``commit_bus.log_valid`` and ``commit_bus.log_data`` combinationally in the
+cycle that edge 1 ends, from the same select that writes the outcome table, and
+the log FIFO appends them at that edge. A pop in that cycle is applied at the
+same edge, so a full log keeps the entry exactly when it is read in the cycle
+that the commit edge ends.
 
 The scheduler retires a cross-instance operation that was cancelled before
 it ran through ``alloc.retire_*``. A retire is taken in a cycle in which

@@ -808,6 +808,11 @@ operations that become ready in the same cycle is free.
 When the parity and active rounds are already closed, the commit takes place
 at the edge after the one that accepts the final record.
 
+The edge at which an operation commits is its commit edge. The outcome table
+and the outcome log take the commit at that edge, so an APB access in the
+cycle after the commit edge sees it in ``OUTCOME``, ``LOG_STATUS`` and
+``LOG_DATA``, and an access in the cycle that the commit edge ends does not.
+
 Pauli frame
 ===========
 
@@ -1215,11 +1220,14 @@ Interrupts
 Outcome log
 -----------
 
-Every commit appends an entry, in commit order. A read of ``LOG_DATA`` returns
-the oldest entry and removes it. A commit while the log is full drops the new
-entry, sets ``LOG_STATUS.OVERFLOW`` and raises the log-overflow cause. A read
-and a commit in the same cycle are both served, also when the log is full, and
-then no entry is dropped.
+Every commit appends an entry at its commit edge (see `Commit`_), in commit
+order. A read of ``LOG_DATA`` returns the oldest entry and removes it at the
+edge that ends its access phase. A commit whose edge finds the log full drops
+the new entry, sets ``LOG_STATUS.OVERFLOW`` and raises the log-overflow cause.
+A read whose access phase ends at the commit edge and that commit are both
+served, also when the log is full, and then no entry is dropped. A read in the
+cycle after the commit edge comes too late for that: with 32 entries in the
+log, that commit is dropped and the read leaves 31 entries.
 
 Boundary map
 ------------

@@ -264,6 +264,11 @@ module lsc_commit
       };
   assign commit_data = retire_take ? retire_data : commit_next;
 
+  // Give the log the commit of this cycle, so that it appends at the commit
+  // edge, as the outcome table does
+  assign commit_bus.log_valid = commit_any;
+  assign commit_bus.log_data = commit_data;
+
   // Register the broadcast
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -500,11 +500,12 @@ module lsc_regs
   // Outcome log
   assign log_pop = read && reg_sel == RegLogData;
 
+  // Append at the commit edge, a cycle ahead of the broadcast
   lsc_regs_log u_log (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(commit_bus.valid),
-      .push_data (commit_bus.data),
+      .push_valid(commit_bus.log_valid),
+      .push_data (commit_bus.log_data),
       .pop       (log_pop),
       .head      (log_head),
       .level     (log_level),
@@ -615,6 +616,8 @@ module lsc_regs
       paddr[1:0],
       pprot,
       ctrl.session_active,
+      commit_bus.valid,
+      commit_bus.data,
       commit_bus.upd_valid,
       commit_bus.upd,
       counter_offset,

@@ -472,7 +472,7 @@ bind lsc_regs lsc_regs_checker u_checker (
     .irq_enable       (irq_enable_q),
     .log_level        (log_level),
     .log_pop          (log_pop),
-    .log_push         (commit_bus.valid),
+    .log_push         (commit_bus.log_valid),
     .reg_kind         (reg_sel),
     .write            (write),
     .read             (read),
