@@ -224,7 +224,7 @@ never before phase ``D+3`` of its own read-out round, as a local round is:
    * - Its report is decoded
      - The report's parity and erased flag.
    * - No report by phase ``D+3+T`` of its read-out round
-     - Erased, with ``parity_link_error``.
+     - Erased, with a link error in ``parity_link_errors``.
    * - The pairing was broken by a HELLO on its link
      - Erased, with no link error from this unit.
 
@@ -271,7 +271,7 @@ Every received report is checked before it is used:
      - Dropped.
    * - Any other epoch, a round that has not begun, or a ``split`` or
        ``partial`` bit that does not match
-     - Dropped and not counted, with ``parity_link_error``.
+     - Dropped and not counted, with a link error in ``parity_link_errors``.
 
 A merge round that the next plan follows with the split round of the same
 context ends the merge, so the unit marks it as the merge's last round. This
@@ -284,7 +284,29 @@ drops that report and pulses ``ctx_done`` in the next cycle. An owner pairing
 is broken and settles every round without a report as erased at phase ``D+3``
 of its own read-out of that round.
 
-``parity_link_error`` is one registered pulse for all the errors of a cycle.
+``parity_link_errors`` is a registered count of the link errors of a cycle:
+one for each link whose report beat has a field that is dropped with a link
+error, however many of its fields are, and one for each owner context whose
+round times out, so up to six.
+
+Link error count
+----------------
+
+The register file adds the link errors of each cycle from three units into
+``CNT_LINK_ERR``: ``link_error`` of the link endpoint (one bit per link, a
+malformed beat), ``sched_link_error`` of the scheduler (an unexpected control
+beat, or a HELLO that cancels, breaks or marks cross-instance work) and the
+count ``parity_link_errors`` of the parity unit. It adds at most four in a
+cycle, as the interface states, saturating at 65,535 like the other counters,
+and raises the link cause when any of them is nonzero. The three inputs
+arrive with their units' own delays, so errors that the interface counts in
+one cycle can be added over neighbouring cycles, and the limit of four
+applies to the cycle in which they reach the register file.
+
+``sched_link_error`` is still one registered pulse for both links, so an
+unexpected control beat or a counted HELLO on each link in the same cycle adds
+1, where the interface counts 2. Counting it per link needs the scheduler's
+cross-instance unit (``lsc_sched_xlink``) to give one bit per link.
 
 Phase-0 grant
 -------------

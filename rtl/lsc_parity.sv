@@ -241,7 +241,7 @@ module lsc_parity
   entry_t    settle_entry     [NumCtx];
   round_t    settle_round     [NumCtx];
   logic      xlink_done       [NumCtx];
-  logic      xlink_error;
+  link_err_t xlink_errors;
 
   assign open_start = cadence.boundary && cadence.open_valid;
 
@@ -299,7 +299,7 @@ module lsc_parity
       .settle_entry     (settle_entry),
       .settle_round     (settle_round),
       .done             (xlink_done),
-      .link_error       (xlink_error)
+      .link_errors      (xlink_errors)
   );
 
   // Report by commit entry. A local context reports from its read-out
@@ -307,14 +307,14 @@ module lsc_parity
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_res.ctx_done <= '0;
-      events.parity_link_error <= 1'b0;
+      events.parity_link_errors <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         parity_res.par_valid[c] <= 1'b0;
         parity_res.era_valid[c] <= 1'b0;
         parity_res.end_valid[c] <= 1'b0;
       end
     end else begin
-      events.parity_link_error <= xlink_error;
+      events.parity_link_errors <= xlink_errors;
       for (int c = 0; c < NumCtx; c++) begin
         parity_res.par_valid[c] <= settle_par[c] || (local_ctx[c] && close[c]
             && win_ctx[c].entry_valid && win_ctx[c].parity_round);

@@ -39,7 +39,7 @@ module lsc_parity_xlink
     output entry_t             settle_entry     [  NumCtx],
     output round_t             settle_round     [  NumCtx],
     output logic               done             [  NumCtx],
-    output logic               link_error
+    output link_err_t          link_errors
 );
 
   // Pending rounds per owner context, and read-out timers by round. No more
@@ -150,18 +150,18 @@ module lsc_parity_xlink
   end
 
   // Drop reports that no pairing claims, quietly if they carry the last epoch
-  logic stray_error;
+  logic stray_error[NumLinks];
 
   always_comb begin
-    stray_error = 1'b0;
     for (int l = 0; l < NumLinks; l++) begin
+      stray_error[l] = 1'b0;
       for (int t = 0; t < NumLinkTags; t++) begin
         logic claimed;
         claimed = 1'b0;
         for (int c = 0; c < NumCtx; c++) begin
           claimed |= claims[c] && (pair_west[c] == l[0]) && (pair_tag[c] == link_tag_t'(t));
         end
-        stray_error |= rx_report[l][t].valid && !claimed
+        stray_error[l] |= rx_report[l][t].valid && !claimed
             && (rx_report[l][t].epoch != last_epoch[l][t]);
       end
     end
@@ -295,11 +295,21 @@ module lsc_parity_xlink
     end
   end
 
-  // Collect link errors
+  // Count link errors: a report beat once, however many of its fields are
+  // unexpected, and every timeout
+  logic beat_error[NumLinks];
+
   always_comb begin
-    link_error = stray_error;
+    link_errors = '0;
+    for (int l = 0; l < NumLinks; l++) begin
+      beat_error[l] = stray_error[l];
+      for (int c = 0; c < NumCtx; c++) begin
+        beat_error[l] |= bad_report[c] && (pair_west[c] == l[0]);
+      end
+      link_errors += link_err_t'(beat_error[l]);
+    end
     for (int c = 0; c < NumCtx; c++) begin
-      link_error |= bad_report[c] || timeout_err[c];
+      link_errors += link_err_t'(timeout_err[c]);
     end
   end
 

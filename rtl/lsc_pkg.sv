@@ -214,6 +214,11 @@ package lsc_pkg;
   localparam int unsigned LinkQuietCycles = 16;
   localparam int unsigned LinkEast = 0;
   localparam int unsigned LinkWest = 1;
+  // Link errors that the parity unit finds in a cycle: one per report beat,
+  // so one per link, and one per owner context that times out
+  localparam int unsigned ParityLinkErrW = $clog2(NumLinks + NumCtx + 1);
+
+  typedef logic [ParityLinkErrW-1:0] link_err_t;
 
   // Link beat fields
   localparam int unsigned LinkControlBit = 31;

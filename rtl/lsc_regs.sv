@@ -27,6 +27,10 @@ module lsc_regs
   localparam int unsigned CountW = 16;
   localparam int unsigned NumCounters = 10;
   localparam int unsigned IncW = 3;
+  localparam int unsigned LinkErrMax = 4;
+  // Link errors of a cycle: one per link from the link unit, one from the
+  // scheduler and the parity unit's count, at most 9
+  localparam int unsigned LinkSumW = ParityLinkErrW + 1;
   localparam int unsigned LogLevelW = $clog2(LogDepth) + 1;
   localparam int unsigned WordAddrW = 10;
   localparam int unsigned CounterW = $clog2(NumCounters);
@@ -176,6 +180,7 @@ module lsc_regs
   logic                             conflict_q;
   logic                             conflict_rise;
   logic                             log_overflow_q;
+  logic             [ LinkSumW-1:0] link_errors;
 
   // Outcome log
   commit_t                          log_head;
@@ -537,9 +542,15 @@ module lsc_regs
     counter_inc[CntSyncErr] = inc_t'(events.sync_error);
     counter_inc[CntPushRefused] = inc_t'(refused_q);
     counter_inc[CntMapConflict] = inc_t'(conflict_rise);
-    counter_inc[CntLinkErr] = inc_t'(events.sched_link_error) + inc_t'(events.parity_link_error);
+    // Every link error counts, up to four in a cycle
+    counter_inc[CntLinkErr] = (link_errors > LinkSumW'(LinkErrMax)) ?
+        inc_t'(LinkErrMax) : inc_t'(link_errors);
+  end
+
+  always_comb begin
+    link_errors = LinkSumW'(events.sched_link_error) + LinkSumW'(events.parity_link_errors);
     for (int l = 0; l < NumLinks; l++) begin
-      counter_inc[CntLinkErr] += inc_t'(events.link_error[l]);
+      link_errors += LinkSumW'(events.link_error[l]);
     end
   end
 
@@ -584,7 +595,7 @@ module lsc_regs
     causes[CauseQueue] = refused;
     causes[CauseLogOverflow] = log_overflow;
     causes[CauseDecoder] = events.decoder_error;
-    causes[CauseLink] = events.link_error != '0 || events.sched_link_error || events.parity_link_error;
+    causes[CauseLink] = link_errors != '0;
     causes[CauseSync] = events.sync_error;
   end
 

@@ -65,7 +65,7 @@ module lsc_parity_xlink_formal
   entry_t       settle_entry       [  NumCtx];
   round_t       settle_round       [  NumCtx];
   logic         done               [  NumCtx];
-  logic         link_error;
+  link_err_t    link_errors;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     assign plan_active_u[c]       = plan_active[c];
@@ -129,7 +129,7 @@ module lsc_parity_xlink_formal
       .settle_entry     (settle_entry),
       .settle_round     (settle_round),
       .done             (done),
-      .link_error       (link_error)
+      .link_errors      (link_errors)
   );
 
   // Start in reset

@@ -29,8 +29,8 @@ module lsc_regs_checker
     input logic    [              31:0] wdata,
     input logic    [               3:0] counter_sel,
     input logic    [     NumCauses-1:0] causes,
-    input logic    [              15:0] counter_value    [NumCounters],
-    input logic    [               2:0] counter_inc      [NumCounters],
+    input logic    [              15:0] counter_value     [NumCounters],
+    input logic    [               2:0] counter_inc       [NumCounters],
     input logic                         push,
     input logic                         push_ok,
     input refuse_e                      push_reason,
@@ -42,7 +42,7 @@ module lsc_regs_checker
     input logic                         log_overflow,
     input logic    [      NumLinks-1:0] link_error,
     input logic                         sched_link_error,
-    input logic                         parity_link_error,
+    input logic    [ParityLinkErrW-1:0] parity_link_errors,
     input logic    [              15:0] link_count,
     input logic                         link_count_write
 );
@@ -128,8 +128,18 @@ module lsc_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) log_level == LogFull && log_push && !log_pop |=> log_level == LogFull)
   else $error("regs: push into a full log changed the level");
 
-  // Count every link error of the cycle, up to one per link and unit
-  assign link_events = 3'($countones({link_error, sched_link_error, parity_link_error}));
+  // Count every link error of the cycle, up to four: one per link from the
+  // link unit, one from the scheduler and the parity unit's count
+  logic [3:0] link_errors_all;
+
+  always_comb begin
+    link_errors_all = 4'(sched_link_error) + 4'(parity_link_errors);
+    for (int l = 0; l < NumLinks; l++) begin
+      link_errors_all += 4'(link_error[l]);
+    end
+  end
+
+  assign link_events = (link_errors_all > 4'd4) ? 3'd4 : 3'(link_errors_all);
 
   always_ff @(posedge clk) begin
     link_live_q   <= rst_n;
@@ -456,44 +466,44 @@ module lsc_regs_checker
 endmodule
 
 bind lsc_regs lsc_regs_checker u_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .paddr            (paddr),
-    .psel             (psel),
-    .penable          (penable),
-    .pwrite           (pwrite),
-    .pwdata           (pwdata),
-    .pstrb            (pstrb),
-    .pready           (pready),
-    .pslverr          (pslverr),
-    .prdata           (prdata),
-    .irq              (irq),
-    .irq_status       (irq_status_q),
-    .irq_enable       (irq_enable_q),
-    .log_level        (log_level),
-    .log_pop          (log_pop),
-    .log_push         (commit_bus.log_valid),
-    .reg_kind         (reg_sel),
-    .write            (write),
-    .read             (read),
-    .strb             (strb),
-    .wdata            (wdata),
-    .counter_sel      (counter_sel),
-    .causes           (causes),
-    .counter_value    (counter_q),
-    .counter_inc      (counter_inc),
-    .push             (ctrl.push_valid),
-    .push_ok          (ctrl.push_ok),
-    .push_reason      (ctrl.push_reason),
-    .push_instr       (ctrl.push_instr),
-    .run_set          (ctrl.run_set),
-    .start_round      (start_round_q),
-    .commit_valid     (commit_bus.valid),
-    .commit_id        (commit_bus.data.op_id),
-    .log_overflow     (log_overflow),
-    .link_error       (events.link_error),
-    .sched_link_error (events.sched_link_error),
-    .parity_link_error(events.parity_link_error),
-    .link_count       (counter_q[CntLinkErr]),
-    .link_count_write (write && reg_sel == RegCounter && counter_sel == CounterW'(CntLinkErr))
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .paddr             (paddr),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .pwdata            (pwdata),
+    .pstrb             (pstrb),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .prdata            (prdata),
+    .irq               (irq),
+    .irq_status        (irq_status_q),
+    .irq_enable        (irq_enable_q),
+    .log_level         (log_level),
+    .log_pop           (log_pop),
+    .log_push          (commit_bus.log_valid),
+    .reg_kind          (reg_sel),
+    .write             (write),
+    .read              (read),
+    .strb              (strb),
+    .wdata             (wdata),
+    .counter_sel       (counter_sel),
+    .causes            (causes),
+    .counter_value     (counter_q),
+    .counter_inc       (counter_inc),
+    .push              (ctrl.push_valid),
+    .push_ok           (ctrl.push_ok),
+    .push_reason       (ctrl.push_reason),
+    .push_instr        (ctrl.push_instr),
+    .run_set           (ctrl.run_set),
+    .start_round       (start_round_q),
+    .commit_valid      (commit_bus.valid),
+    .commit_id         (commit_bus.data.op_id),
+    .log_overflow      (log_overflow),
+    .link_error        (events.link_error),
+    .sched_link_error  (events.sched_link_error),
+    .parity_link_errors(events.parity_link_errors),
+    .link_count        (counter_q[CntLinkErr]),
+    .link_count_write  (write && reg_sel == RegCounter && counter_sel == CounterW'(CntLinkErr))
 );
