@@ -404,9 +404,12 @@ that the commit edge ends.
 The scheduler retires a cross-instance operation that was cancelled before
 it ran through ``alloc.retire_*``. A retire is taken in a cycle in which
 ``retire_valid`` and ``retire_ready`` are both high, and it is committed at
-that edge like a regular commit: outcome 0, unreliable set, the current round
-number as the round tag, through the outcome table and ``commit_bus``, so that
-the outcome log takes it too. A retire makes no frame update. If
+that edge like a regular commit: outcome 0, unreliable set, the round of its
+request as the round tag, through the outcome table and ``commit_bus``, so
+that the outcome log takes it too. The round of the request is the round
+number of the cycle before the first cycle of ``retire_valid``, the cycle in
+which the scheduler loads the retire, and the commit unit holds it in a
+register while the retire waits. A retire makes no frame update. If
 ``retire_entry_valid`` is set, the commit entry ``retire_entry`` is freed at
 the same edge without waiting for its records, and a later record for that ID
 is dropped with the decoder error. The entry shows in ``alloc.free_count`` and
@@ -414,11 +417,20 @@ is dropped with the decoder error. The entry shows in ``alloc.free_count`` and
 The scheduler must hold ``retire_valid`` and the retire fields until the
 retire is taken.
 
-``retire_ready`` is low in the first cycle after reset, in every cycle in
-which a complete entry waits to commit, and in the cycle after a final record
-is accepted, so a retire never collides with a regular commit. It can be high
-in the first cycle of reset, and a retire taken then is cleared with both
-units.
+``retire_ready`` is low in the first cycle after reset and in the cycle after
+a final record is accepted, because that record may commit and the record
+match is kept off the path into the scheduler's queues. It is also low in a
+cycle in which a complete entry waits to commit, unless the retire waited in
+the cycle before: then the complete entries wait a cycle and the retire goes
+first. So a retire never collides with a regular commit. When a retire waits
+in a cycle in which a final record is accepted, the unit drops ``cor_tready``
+in the next cycle, so that the record stage is empty in the cycle after that.
+A retire therefore waits at most two cycles: it is taken in the first, second
+or third cycle of ``retire_valid``, and ``cor_tready`` falls at most once for
+it and never in two cycles in a row. ``retire_ready`` still comes from
+registers alone, and ``cor_tready`` from registers and ``rst_n``.
+``retire_ready`` can be high in the first cycle of reset, and a retire taken
+then is cleared with both units.
 
 The scheduler arms conditionals in the cycle in which they become eligible,
 every patch at once. A Pauli conditional is eligible once it heads its queue

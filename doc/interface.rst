@@ -164,8 +164,9 @@ While ``rst_n`` is low, and in the cycle in which it returns high, every
 ``tready`` output and ``pready`` are low, and every ``tvalid`` output,
 ``east_tx_valid``, ``west_tx_valid``, ``pslverr`` and ``irq`` are low. From the
 first rising edge at which ``rst_n`` is sampled high, every input stream is
-accepted at full rate (``ro_tready`` and ``cor_tready`` stay high) and every
-APB access completes with no wait state.
+accepted at full rate (``ro_tready`` stays high, and ``cor_tready`` stays high
+but for the single cycles given under `Correction stream`_) and every APB
+access completes with no wait state.
 
 An APB access whose setup phase falls while ``rst_n`` is low is held by
 ``pready`` and is not performed. It completes in the first cycle in which
@@ -583,10 +584,29 @@ cross-instance split whose pairing is gone, leaves the queue once it heads it
 (a merge also only in its context and tag order), outside phase 0 and one per
 cycle. An owner's merge or split that leaves this way, and an owner's merge
 whose GO was cancelled, is committed unreliable with outcome 0 by the commit
-unit, and a cancelled GO also frees its commit entry. Such a commit changes no
-frame bit, even when correction records with frame flips were accepted for the
-ID, and its log entry carries the round number of the cycle in which it is
-committed. A partner's instruction is dropped.
+unit, and a cancelled GO also frees its commit entry. Such a commit is a
+retire. It changes no frame bit, even when correction records with frame flips
+were accepted for the ID. A partner's instruction is dropped.
+
+A retire leaves the scheduler at an edge, edge 0: an owner's merge or split at
+the edge at which it leaves the queue, a cancelled GO at an edge after the
+HELLO is decoded. A retire leaves at the earliest at the commit edge of the
+retire before it. Its log entry carries the round number
+of the cycle that edge 0 ends, also when it commits in the next round. The
+retire commits at edge 1, 2 or 3, whatever the decoder sends:
+
+* At edge 1, unless a final record was accepted in the cycle that edge 0 ends
+  or another operation commits at edge 1.
+* Else at edge 2, unless a final record was accepted in the cycle that edge 1
+  ends. An operation that is complete by edge 1 then waits for the retire.
+* Else at edge 3. ``cor_tready`` is low in the cycle that edge 2 ends, so no
+  record is accepted in it.
+
+So a retire waits at most 2 cycles, from edge 0 to its commit edge at most 3
+edges, and it never shares its commit edge with another commit. The cycles
+after edge 0 that do not end with its commit edge are the cycles in which it
+waits. Its commit edge is the commit edge of the ID for the outcome table and
+the outcome log (see `Commit`_).
 
 A partner's split leaves the queue in the same way when it heads its queue only
 after its pairing has split, for example when it was pushed after the SPLIT-GO
@@ -784,6 +804,12 @@ Each beat is one record.
      - session number
    * - 31:24
      - ignored
+
+``cor_tready`` is high from the first rising edge at which ``rst_n`` is
+sampled high, except in a cycle that follows one in which a retire waits and a
+final record is accepted (see `Cross-instance merges`_). It is then low for
+that one cycle. A retire lowers it at most once, and it is never low in two
+cycles in a row.
 
 A record is accepted only while its operation has a commit entry, that is from
 phase 1 of the round in which it is granted until it commits. The decoder may send any number

@@ -77,8 +77,10 @@ module lsc_commit
     end
   end
 
-  // Accept records at full rate once out of reset
+  // Accept records at full rate once out of reset, but for the cycle after a
+  // final record is accepted while a retire waits (see the retire below)
   logic ready_q;
+  logic cor_stall_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,7 +90,7 @@ module lsc_commit
     end
   end
 
-  assign cor_tready = ready_q && rst_n;
+  assign cor_tready = ready_q && rst_n && !cor_stall_q;
 
   // Match the record ID, including entries allocated in this cycle
   logic       cor_accept;
@@ -153,21 +155,30 @@ module lsc_commit
 
   // Pick one ready entry, the one the record completes first
   entry_vec_t ready_held;
+  entry_vec_t ready_go;
   entry_vec_t ready_first;
   entry_vec_t commit_vec;
+  logic       rec_final_staged;
+  logic       retire_wait_q;
+  logic       held_defer;
 
   // Entries that were complete before this cycle come from flops alone, so
   // their priority select runs while the record match settles. The record's
   // own entry is never among them, since a record after a final is dropped.
+  // They wait a cycle for a retire that waited in the cycle before, unless a
+  // final record in the record stage holds the retire off once more.
   assign ready_held = ent_valid & ent_has_par & ent_has_end & ent_has_final;
+  assign rec_final_staged = rec_valid && rec_final;
+  assign held_defer = retire_wait_q && !rec_final_staged;
+  assign ready_go = held_defer ? '0 : ready_held;
 
   always_comb begin
     entry_vec_t below;
     below = '0;
     for (int e = 0; e < CommitEntries; e++) begin
-      ready_first[e] = ready_held[e] && !below[e];
+      ready_first[e] = ready_go[e] && !below[e];
       if (e + 1 < CommitEntries) begin
-        below[e+1] = below[e] || ready_held[e];
+        below[e+1] = below[e] || ready_go[e];
       end
     end
   end
@@ -183,13 +194,41 @@ module lsc_commit
 
   // Take a retire only in a cycle with no regular commit. A final record in
   // the record stage may commit, so it holds the retire off too. This keeps
-  // the record match off the path into the scheduler's queues. A retire
-  // taken in the first cycle of reset is cleared with both units.
+  // the record match off the path into the scheduler's queues. A retire that
+  // waited a cycle goes ahead of the complete entries, and a final record
+  // accepted while it waits stalls the stream for the next cycle, so that the
+  // record stage is empty in the cycle after. A retire is therefore taken in
+  // the first, second or third cycle of retire_valid. A retire taken in the
+  // first cycle of reset is cleared with both units.
   logic       retire_take;
+  logic       retire_wait;
   entry_vec_t retire_vec;
 
-  assign alloc.retire_ready = ready_q && !(|ready_held) && !(rec_valid && rec_final);
+  assign alloc.retire_ready = ready_q && !rec_final_staged && (!(|ready_held) || retire_wait_q);
   assign retire_take = alloc.retire_valid && alloc.retire_ready;
+  assign retire_wait = alloc.retire_valid && !retire_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_wait_q <= 1'b0;
+      cor_stall_q   <= 1'b0;
+    end else begin
+      retire_wait_q <= retire_wait;
+      cor_stall_q   <= retire_wait && cor_accept && cor_tdata[RecFinalBit];
+    end
+  end
+
+  // Tag a retire with the round of the cycle in which the scheduler loaded it,
+  // the cycle before its first cycle of retire_valid, held while it waits
+  round_t retire_round_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_round_q <= '0;
+    end else if (!retire_wait) begin
+      retire_round_q <= cadence.round;
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < CommitEntries; e++) begin
@@ -249,7 +288,7 @@ module lsc_commit
   assign commit_next = rec_commit ? rec_commit_data : held_commit;
   assign upd_next    = rec_commit ? rec_upd : held_upd;
 
-  // Commit a retired ID with outcome 0, unreliable, in the current round
+  // Commit a retired ID with outcome 0, unreliable, in the round of its request
   logic    commit_any;
   commit_t retire_data;
   commit_t commit_data;
@@ -260,7 +299,7 @@ module lsc_commit
           op_id: alloc.retire_op_id,
           outcome: 1'b0,
           unreliable: 1'b1,
-          round: cadence.round
+          round: retire_round_q
       };
   assign commit_data = retire_take ? retire_data : commit_next;
 
@@ -494,7 +533,7 @@ module lsc_commit
 
   assign otab_valid[0] = rec_commit;
   assign otab_data[0]  = rec_commit_data;
-  assign otab_valid[1] = ((|ready_held) && !rec_commit) || retire_take;
+  assign otab_valid[1] = ((|ready_go) && !rec_commit) || retire_take;
   assign otab_data[1]  = retire_take ? retire_data : held_commit;
 
   // Update the table at the commit edge, so that a push in the next cycle finds

@@ -30,6 +30,7 @@ module lsc_commit_formal
     input op_id_t                    retire_op_id,
     input logic                      retire_entry_valid,
     input entry_t                    retire_entry,
+    input round_t                    round,
     input op_id_t                    watch_id
 );
 
@@ -67,7 +68,7 @@ module lsc_commit_formal
 
   // Drive the unit's inputs
   assign cadence.running = 1'b0;
-  assign cadence.round = '0;
+  assign cadence.round = round;
   assign cadence.phase = '0;
   assign cadence.boundary = 1'b0;
   assign cadence.deadline = 1'b0;
@@ -155,14 +156,19 @@ module lsc_commit_formal
   localparam int unsigned RetireW = OpIdW + 1 + EntryW;
 
   logic                     retire_take;
+  logic                     retire_wait;
   logic       [RetireW-1:0] retire_fields;
   logic       [RetireW-1:0] retire_fields_q;
   logic                     retire_wait_q;
+  logic                     retire_wait_2q;
   logic                     retired_q;
   op_id_t                   retired_id;
+  round_t                   request_round_q;
+  round_t                   retired_round;
   entry_vec_t               retiring;
 
   assign retire_take   = retire_valid && alloc.retire_ready;
+  assign retire_wait   = retire_valid && !alloc.retire_ready;
   assign retire_fields = {retire_op_id, retire_entry_valid, retire_entry};
 
   always_comb begin
@@ -172,16 +178,25 @@ module lsc_commit_formal
     end
   end
 
+  // The round of a retire's request is that of the cycle before its first
+  // cycle of retire_valid, kept while it waits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retire_wait_q <= 1'b0;
-      retired_q     <= 1'b0;
+      retire_wait_q   <= 1'b0;
+      retire_wait_2q  <= 1'b0;
+      retired_q       <= 1'b0;
+      request_round_q <= '0;
     end else begin
-      retire_wait_q <= retire_valid && !alloc.retire_ready;
-      retired_q     <= retire_take;
+      retire_wait_q  <= retire_wait;
+      retire_wait_2q <= retire_wait && retire_wait_q;
+      retired_q      <= retire_take;
+      if (!retire_wait) begin
+        request_round_q <= round;
+      end
     end
     retire_fields_q <= retire_fields;
     retired_id      <= retire_op_id;
+    retired_round   <= request_round_q;
   end
 
   // Final records of the running session, for held and newly allocated entries
@@ -458,11 +473,62 @@ module lsc_commit_formal
         || (commit_hit & ~(got_par & got_end & got_final)) == '0);
   end
 
-  // Commit a retire at the next edge, with outcome 0 and the unreliable flag
+  // Commit a retire at the next edge, with outcome 0, the unreliable flag and
+  // the round of its request
   always_comb begin
     a_retire_broadcast :
     assert (!rst_n || !retired_q || (commit_bus.valid && (commit_bus.data.op_id == retired_id)
-        && !commit_bus.data.outcome && commit_bus.data.unreliable));
+        && !commit_bus.data.outcome && commit_bus.data.unreliable
+        && (commit_bus.data.round == retired_round)));
+  end
+
+  // Tie the unit's retire wait, stream stall and request round to the
+  // tracked ones
+  always_comb begin
+    l_retire_wait : assert (!rst_n || (u_commit.retire_wait_q == retire_wait_q));
+  end
+
+  always_comb begin
+    l_retire_round : assert (!rst_n || (u_commit.retire_round_q == request_round_q));
+  end
+
+  always_comb begin
+    l_stall_after_final :
+    assert (!rst_n || (u_commit.cor_stall_q
+        == (u_commit.retire_wait_q && u_commit.rec_valid && u_commit.rec_final)));
+  end
+
+  always_comb begin
+    l_ready_after_reset :
+    assert (!rst_n || u_commit.ready_q || (!u_commit.retire_wait_q && !u_commit.rec_valid));
+  end
+
+  // Take a retire within its first three cycles, whatever the records
+  always_comb begin
+    a_retire_bound : assert (!rst_n || !retire_wait_2q || !retire_valid || alloc.retire_ready);
+  end
+
+  // Lower cor_tready after reset only in the cycle after a final record that
+  // came while a retire waited, and never twice in a row
+  logic stall_due;
+  logic stalled_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_due <= 1'b0;
+      stalled_q <= 1'b0;
+    end else begin
+      stall_due <= retire_wait && cor_tvalid && cor_tready && cor_tdata[RecFinalBit];
+      stalled_q <= u_commit.ready_q && !cor_tready;
+    end
+  end
+
+  always_comb begin
+    a_cor_stall : assert (!rst_n || !u_commit.ready_q || (cor_tready == !stall_due));
+  end
+
+  always_comb begin
+    a_cor_stall_single : assert (!rst_n || !stalled_q || cor_tready);
   end
 
   // Commit every pushed ID at most once, by either path
@@ -566,6 +632,14 @@ module lsc_commit_formal
 
   always_comb begin
     c_retire_waits : cover (rst_n && retire_take && retire_wait_q);
+  end
+
+  always_comb begin
+    c_retire_waits_twice : cover (rst_n && retire_take && retire_wait_2q);
+  end
+
+  always_comb begin
+    c_cor_stall : cover (rst_n && u_commit.ready_q && !cor_tready);
   end
 
 endmodule

@@ -68,9 +68,16 @@ module lsc_commit_checker
   logic                 final_staged;
   op_id_t               retired_id;
   round_t               retired_round;
+  logic                 retire_wait;
+  logic                 retire_wait_q;
+  logic                 retire_wait_2q;
+  round_t               round_q;
+  round_t               request_round_q;
+  round_t               request_round;
 
   assign retire_take   = retire_valid && retire_ready;
   assign retire_fields = {retire_id, retire_frees, retire_entry};
+  assign retire_wait   = retire_valid && !retire_ready;
 
   always_comb begin
     retire_id_live = 1'b0;
@@ -98,10 +105,26 @@ module lsc_commit_checker
     end
   end
 
+  // The round of a retire's request is that of the cycle before its first
+  // cycle of retire_valid, kept while it waits
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_wait_q  <= 1'b0;
+      retire_wait_2q <= 1'b0;
+    end else begin
+      retire_wait_q  <= retire_wait;
+      retire_wait_2q <= retire_wait && retire_wait_q;
+    end
+  end
+
+  assign request_round = retire_wait_q ? request_round_q : round_q;
+
+  always_ff @(posedge clk) begin
+    round_q         <= round;
+    request_round_q <= request_round;
     retire_fields_q <= retire_fields;
-    retired_id    <= retire_id;
-    retired_round <= round;
+    retired_id      <= retire_id;
+    retired_round   <= request_round;
   end
 
   a_retire_ready_low_after_reset :
@@ -122,6 +145,12 @@ module lsc_commit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       retired_q |-> commit_valid && (commit_data.op_id == retired_id) && !commit_data.outcome
       && commit_data.unreliable && (commit_data.round == retired_round));
+
+  // Twin of the proof property a_retire_bound. A retire waits at most two
+  // cycles, whatever the decoder sends.
+  a_retire_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_wait_2q && retire_valid |-> retire_ready)
+  else $error("commit: retire of operation %0d waited more than two cycles", retire_id);
 
   a_retire_entry_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -274,8 +303,24 @@ module lsc_commit_checker
   a_cor_ready_low_after_reset :
   assert property (@(posedge clk) rst_n && $past(!rst_n) |-> !cor_tready);
 
+  // Full rate but for the cycle after a final record accepted while a retire
+  // waits, never two cycles in a row
+  logic stall_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_due <= 1'b0;
+    end else begin
+      stall_due <= retire_wait && cor_tvalid && cor_tready && cor_tdata[RecFinalBit];
+    end
+  end
+
   a_cor_full_rate :
-  assert property (@(posedge clk) rst_n && $past(rst_n, 1) && $past(rst_n, 2) |-> cor_tready);
+  assert property (@(posedge clk) rst_n && up_cycles[1] |-> cor_tready == !stall_due)
+  else $error("commit: cor_tready %0b where the retire rule gives %0b", cor_tready, !stall_due);
+
+  a_cor_stall_single :
+  assert property (@(posedge clk) disable iff (!rst_n) up_cycles[1] && !cor_tready |=> cor_tready);
 
   a_error_follows_record :
   assert property (@(posedge clk) disable iff (!rst_n) decoder_error |-> rec_valid[RecordStages-1]);
