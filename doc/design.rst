@@ -224,7 +224,7 @@ never before phase ``D+3`` of its own read-out round, as a local round is:
    * - Its report is decoded
      - The report's parity and erased flag.
    * - No report by phase ``D+3+T`` of its read-out round
-     - Erased, with ``parity_link_error``.
+     - Erased, with a link error in ``parity_link_errors``.
    * - The pairing was broken by a HELLO on its link
      - Erased, with no link error from this unit.
 
@@ -271,7 +271,7 @@ Every received report is checked before it is used:
      - Dropped.
    * - Any other epoch, a round that has not begun, or a ``split`` or
        ``partial`` bit that does not match
-     - Dropped and not counted, with ``parity_link_error``.
+     - Dropped and not counted, with a link error in ``parity_link_errors``.
 
 A merge round that the next plan follows with the split round of the same
 context ends the merge, so the unit marks it as the merge's last round. This
@@ -284,7 +284,29 @@ drops that report and pulses ``ctx_done`` in the next cycle. An owner pairing
 is broken and settles every round without a report as erased at phase ``D+3``
 of its own read-out of that round.
 
-``parity_link_error`` is one registered pulse for all the errors of a cycle.
+``parity_link_errors`` is a registered count of the link errors of a cycle:
+one for each link whose report beat has a field that is dropped with a link
+error, however many of its fields are, and one for each owner context whose
+round times out, so up to six.
+
+Link error count
+----------------
+
+The register file adds the link errors of each cycle from three units into
+``CNT_LINK_ERR``: ``link_error`` of the link endpoint (one bit per link, a
+malformed beat), ``sched_link_error`` of the scheduler (an unexpected control
+beat, or a HELLO that cancels, breaks or marks cross-instance work) and the
+count ``parity_link_errors`` of the parity unit. It adds at most four in a
+cycle, as the interface states, saturating at 65,535 like the other counters,
+and raises the link cause when any of them is nonzero. The three inputs
+arrive with their units' own delays, so errors that the interface counts in
+one cycle can be added over neighbouring cycles, and the limit of four
+applies to the cycle in which they reach the register file.
+
+``sched_link_error`` is still one registered pulse for both links, so an
+unexpected control beat or a counted HELLO on each link in the same cycle adds
+1, where the interface counts 2. Counting it per link needs the scheduler's
+cross-instance unit (``lsc_sched_xlink``) to give one bit per link.
 
 Phase-0 grant
 -------------
@@ -370,14 +392,24 @@ phase-0 cycle.
 A correction record accepted at edge 0 is matched and, if its entry is
 complete, committed at edge 1. ``commit_bus`` is valid in the following cycle.
 The feed-forward unit decides and selects in that cycle and registers the issue
-beat at edge 2. The frame applies the commit's update at edge 2.
+beat at edge 2. The frame applies the commit's update at edge 2. The outcome
+table and the outcome log take the commit at edge 1, the commit edge, as the
+interface requires. For the log the commit unit drives
+``commit_bus.log_valid`` and ``commit_bus.log_data`` combinationally in the
+cycle that edge 1 ends, from the same select that writes the outcome table, and
+the log FIFO appends them at that edge. A pop in that cycle is applied at the
+same edge, so a full log keeps the entry exactly when it is read in the cycle
+that the commit edge ends.
 
 The scheduler retires a cross-instance operation that was cancelled before
 it ran through ``alloc.retire_*``. A retire is taken in a cycle in which
 ``retire_valid`` and ``retire_ready`` are both high, and it is committed at
-that edge like a regular commit: outcome 0, unreliable set, the current round
-number as the round tag, through the outcome table and ``commit_bus``, so that
-the outcome log takes it too. A retire makes no frame update. If
+that edge like a regular commit: outcome 0, unreliable set, the round of its
+request as the round tag, through the outcome table and ``commit_bus``, so
+that the outcome log takes it too. The round of the request is the round
+number of the cycle before the first cycle of ``retire_valid``, the cycle in
+which the scheduler loads the retire, and the commit unit holds it in a
+register while the retire waits. A retire makes no frame update. If
 ``retire_entry_valid`` is set, the commit entry ``retire_entry`` is freed at
 the same edge without waiting for its records, and a later record for that ID
 is dropped with the decoder error. The entry shows in ``alloc.free_count`` and
@@ -385,11 +417,20 @@ is dropped with the decoder error. The entry shows in ``alloc.free_count`` and
 The scheduler must hold ``retire_valid`` and the retire fields until the
 retire is taken.
 
-``retire_ready`` is low in the first cycle after reset, in every cycle in
-which a complete entry waits to commit, and in the cycle after a final record
-is accepted, so a retire never collides with a regular commit. It can be high
-in the first cycle of reset, and a retire taken then is cleared with both
-units.
+``retire_ready`` is low in the first cycle after reset and in the cycle after
+a final record is accepted, because that record may commit and the record
+match is kept off the path into the scheduler's queues. It is also low in a
+cycle in which a complete entry waits to commit, unless the retire waited in
+the cycle before: then the complete entries wait a cycle and the retire goes
+first. So a retire never collides with a regular commit. When a retire waits
+in a cycle in which a final record is accepted, the unit drops ``cor_tready``
+in the next cycle, so that the record stage is empty in the cycle after that.
+A retire therefore waits at most two cycles: it is taken in the first, second
+or third cycle of ``retire_valid``, and ``cor_tready`` falls at most once for
+it and never in two cycles in a row. ``retire_ready`` still comes from
+registers alone, and ``cor_tready`` from registers and ``rst_n``.
+``retire_ready`` can be high in the first cycle of reset, and a retire taken
+then is cleared with both units.
 
 The scheduler arms conditionals in the cycle in which they become eligible,
 every patch at once. A Pauli conditional is eligible once it heads its queue
