@@ -294,19 +294,14 @@ Link error count
 
 The register file adds the link errors of each cycle from three units into
 ``CNT_LINK_ERR``: ``link_error`` of the link endpoint (one bit per link, a
-malformed beat), ``sched_link_error`` of the scheduler (an unexpected control
-beat, or a HELLO that cancels, breaks or marks cross-instance work) and the
-count ``parity_link_errors`` of the parity unit. It adds at most four in a
+malformed beat), ``sched_link_error`` of the scheduler (one bit per link, an
+unexpected control beat or a HELLO that cancels, breaks or marks cross-instance
+work) and the count ``parity_link_errors`` of the parity unit. It adds at most four in a
 cycle, as the interface states, saturating at 65,535 like the other counters,
 and raises the link cause when any of them is nonzero. The three inputs
 arrive with their units' own delays, so errors that the interface counts in
 one cycle can be added over neighbouring cycles, and the limit of four
 applies to the cycle in which they reach the register file.
-
-``sched_link_error`` is still one registered pulse for both links, so an
-unexpected control beat or a counted HELLO on each link in the same cycle adds
-1, where the interface counts 2. Counting it per link needs the scheduler's
-cross-instance unit (``lsc_sched_xlink``) to give one bit per link.
 
 Phase-0 grant
 -------------

@@ -12,7 +12,7 @@ interface lsc_event_if;
   logic                     lost_round;
   logic                     decoder_error;
   logic      [NumLinks-1:0] link_error;
-  logic                     sched_link_error;
+  logic      [NumLinks-1:0] sched_link_error;
   link_err_t                parity_link_errors;
 
   modport sched(output sched_late, output sched_skip, output sync_error, output sched_link_error);

@@ -548,9 +548,9 @@ module lsc_regs
   end
 
   always_comb begin
-    link_errors = LinkSumW'(events.sched_link_error) + LinkSumW'(events.parity_link_errors);
+    link_errors = LinkSumW'(events.parity_link_errors);
     for (int l = 0; l < NumLinks; l++) begin
-      link_errors += LinkSumW'(events.link_error[l]);
+      link_errors += LinkSumW'(events.link_error[l]) + LinkSumW'(events.sched_link_error[l]);
     end
   end
 

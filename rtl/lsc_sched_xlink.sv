@@ -36,7 +36,7 @@ module lsc_sched_xlink
     output logic                 [  NumLinks-1:0] hello,
            lsc_link_ctl_if.sched                  link_ctl,
            lsc_alloc_if.sched                     alloc,
-    output logic                                  link_error
+    output logic                 [  NumLinks-1:0] link_error
 );
 
   logic     [NumPairs-1:0] tag_epoch;
@@ -227,7 +227,7 @@ module lsc_sched_xlink
       tag_epoch <= '0;
       ready_latched <= '0;
       hello_prev <= '0;
-      link_error <= 1'b0;
+      link_error <= '0;
     end else begin
       reserved <= reserved_next;
       for (int k = 0; k < NumPairs; k++) begin
@@ -237,7 +237,7 @@ module lsc_sched_xlink
       tag_epoch <= tag_epoch_next;
       ready_latched <= ready_next;
       hello_prev <= hello;
-      link_error <= |{rx_error, hello_changed, hello_marks};
+      link_error <= rx_error | hello_changed | hello_marks;
     end
   end
 

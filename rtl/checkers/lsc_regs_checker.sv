@@ -41,7 +41,7 @@ module lsc_regs_checker
     input op_id_t                       commit_id,
     input logic                         log_overflow,
     input logic    [      NumLinks-1:0] link_error,
-    input logic                         sched_link_error,
+    input logic    [      NumLinks-1:0] sched_link_error,
     input logic    [ParityLinkErrW-1:0] parity_link_errors,
     input logic    [              15:0] link_count,
     input logic                         link_count_write
@@ -129,13 +129,13 @@ module lsc_regs_checker
   else $error("regs: push into a full log changed the level");
 
   // Count every link error of the cycle, up to four: one per link from the
-  // link unit, one from the scheduler and the parity unit's count
+  // link unit, one per link from the scheduler and the parity unit's count
   logic [3:0] link_errors_all;
 
   always_comb begin
-    link_errors_all = 4'(sched_link_error) + 4'(parity_link_errors);
+    link_errors_all = 4'(parity_link_errors);
     for (int l = 0; l < NumLinks; l++) begin
-      link_errors_all += 4'(link_error[l]);
+      link_errors_all += 4'(link_error[l]) + 4'(sched_link_error[l]);
     end
   end
 
