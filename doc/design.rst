@@ -298,6 +298,15 @@ and registers the result. The ranking that the phase-0 cycle uses is therefore
 taken from the heads of phase 62 and the held patches, releases and patch
 enables of phase 63.
 
+The grant unit (``lsc_sched_grant``) holds the final stage, the
+cross-instance grants, the pops and the commit entry claims. It contains the
+request unit (``lsc_sched_request``), the patch unit (``lsc_sched_patch``),
+which keeps each patch's round state, holds patches for conditionals and
+derives the mask actions, and the plan unit (``lsc_sched_plan``), which keeps
+each context's round state, collects the starts that the pairings promise and
+registers the plan. The three are joined by flat ports, and synthesis builds
+them as one unit with the rest of the scheduler.
+
 .. list-table:: What still counts at a boundary
    :header-rows: 1
 

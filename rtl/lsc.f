@@ -24,6 +24,8 @@ rtl/lsc_sched_queue.sv
 rtl/lsc_sched_order.sv
 rtl/lsc_sched_xlink.sv
 rtl/lsc_sched_request.sv
+rtl/lsc_sched_patch.sv
+rtl/lsc_sched_plan.sv
 rtl/lsc_sched_grant.sv
 rtl/lsc_sched_mask.sv
 rtl/lsc_sched.sv

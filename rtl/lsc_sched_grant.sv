@@ -62,121 +62,122 @@ module lsc_sched_grant
   localparam int unsigned PortW = $clog2(NumCtx);
   localparam int unsigned CountBits = 4;
 
-  // Patch rounds: state is the last decided round, state_cur the one before
-  patch_state_e                  state         [NumPatches];
-  patch_state_e                  state_cur     [NumPatches];
-  logic         [    CountW-1:0] left          [NumPatches];
-  logic         [NumPatches-1:0] last_round;
-  logic                          merge_xx      [NumPatches];
-  logic                          basis_x       [NumPatches];
-  ctx_t                          merge_ctx     [NumPatches];
-  logic         [NumPatches-1:0] held;
-
-  // Context rounds
-  ctx_mode_e                     mode          [    NumCtx];
-  dist_t                         ctx_left      [    NumCtx];
-  ctx_link_t                     ctx_link      [    NumCtx];
-  logic         [    NumCtx-1:0] ctx_open;
-  logic         [    NumCtx-1:0] ctx_free;
-
   // Patch views for the requests
-  logic         [NumPatches-1:0] free;
-  logic         [NumPatches-1:0] ends_soon;
-  logic         [NumPatches-1:0] merge_end;
-  logic         [NumPatches-1:0] near_end;
+  logic    [NumPatches-1:0] free;
+  logic    [NumPatches-1:0] ends_soon;
+  logic    [NumPatches-1:0] merge_end;
+  logic    [NumPatches-1:0] near_end;
+  ctx_t                     merge_ctx     [NumPatches];
+  logic    [NumPatches-1:0] held;
+  logic    [    NumCtx-1:0] ctx_free;
 
   // Registered requests
-  queued_t                       instr         [NumPatches];
-  logic         [NumPatches-1:0] joined;
-  logic         [NumPatches-1:0] linked;
-  logic         [NumPatches-1:0] needs_entry;
-  logic         [NumPatches-1:0] kind_reserve;
-  logic         [NumPatches-1:0] kind_go;
-  logic         [NumPatches-1:0] kind_split_go;
-  logic         [NumPatches-1:0] kind_split;
-  logic         [NumPatches-1:0] sure;
-  logic         [NumPatches-1:0] late;
-  logic         [ CountBits-1:0] older_sure    [NumPatches];
-  logic         [NumPatches-1:0] take_sel      [    NumCtx];
-  logic         [NumPatches-1:0] split_sel     [    NumCtx];
-  dist_t                         length        [NumPatches];
-  logic         [    NumCtx-1:0] older_late    [NumPatches];
+  queued_t                  instr         [NumPatches];
+  logic    [NumPatches-1:0] joined;
+  logic    [NumPatches-1:0] linked;
+  logic    [NumPatches-1:0] needs_entry;
+  logic    [NumPatches-1:0] kind_reserve;
+  logic    [NumPatches-1:0] kind_go;
+  logic    [NumPatches-1:0] kind_split_go;
+  logic    [NumPatches-1:0] kind_split;
+  logic    [NumPatches-1:0] sure;
+  logic    [NumPatches-1:0] late;
+  logic    [ CountBits-1:0] older_sure    [NumPatches];
+  logic    [NumPatches-1:0] take_sel      [    NumCtx];
+  logic    [NumPatches-1:0] split_sel     [    NumCtx];
+  dist_t                    length        [NumPatches];
+  logic    [    NumCtx-1:0] older_late    [NumPatches];
 
   // Phase-0 grant
-  logic         [ CountBits-1:0] port          [NumPatches];
-  logic         [    NumCtx-1:0] late_free     [NumPatches];
-  logic         [    NumCtx : 0] room          [NumPatches];
-  entry_t                        port_entry    [NumPatches] [NumCtx+1];
-  logic         [    NumCtx : 0] late_count    [NumPatches];
-  logic         [NumPatches-1:0] entry_ok;
-  entry_t                        grant_idx     [NumPatches];
-  logic         [NumPatches-1:0] link_cand;
-  logic         [NumPatches-1:0] claim         [    NumCtx];
-  op_id_t                        claim_id      [    NumCtx];
-  patch_t                        claim_target  [    NumCtx];
-  pauli_t                        claim_pauli   [    NumCtx];
-  logic         [NumPatches-1:0] grant;
-  logic         [NumPatches-1:0] grant_local;
-  logic         [NumPatches-1:0] grant_link;
-  logic         [NumPatches-1:0] start;
-  logic         [NumPatches-1:0] xpop;
-  logic         [NumPatches-1:0] arm_pop;
-  logic         [NumPatches-1:0] arm_hold;
+  logic    [ CountBits-1:0] port          [NumPatches];
+  logic    [    NumCtx-1:0] late_free     [NumPatches];
+  logic    [    NumCtx : 0] room          [NumPatches];
+  entry_t                   port_entry    [NumPatches] [NumCtx+1];
+  logic    [    NumCtx : 0] late_count    [NumPatches];
+  logic    [NumPatches-1:0] entry_ok;
+  entry_t                   grant_idx     [NumPatches];
+  logic    [NumPatches-1:0] link_cand;
+  logic    [NumPatches-1:0] claim         [    NumCtx];
+  op_id_t                   claim_id      [    NumCtx];
+  patch_t                   claim_target  [    NumCtx];
+  pauli_t                   claim_pauli   [    NumCtx];
+  logic    [NumPatches-1:0] grant;
+  logic    [NumPatches-1:0] grant_local;
+  logic    [NumPatches-1:0] grant_link;
+  logic    [NumPatches-1:0] start;
+  logic    [NumPatches-1:0] xpop;
 
-  // Starts promised by the pairings, per patch and per context
-  logic         [NumPatches-1:0] xmerge;
-  logic         [NumPatches-1:0] xsplit;
-  dist_t                         xlength       [NumPatches];
-  logic         [NumPatches-1:0] xmerge_xx;
-  logic         [NumPatches-1:0] xshorten;
-  logic         [    NumCtx-1:0] ctx_shorten;
-  logic         [    NumCtx-1:0] ctx_xmerge;
-  logic         [    NumCtx-1:0] ctx_xsplit;
-  ctx_plan_t                     ctx_xplan     [    NumCtx];
-  ctx_link_t                     ctx_xlink     [    NumCtx];
-  dist_t                         ctx_xlength   [    NumCtx];
-
-  // Next rounds
-  patch_state_e                  state_next    [NumPatches];
-  logic         [    CountW-1:0] left_next     [NumPatches];
-  logic         [NumPatches-1:0] last_next;
-  ctx_mode_e                     mode_next     [    NumCtx];
-  dist_t                         ctx_left_next [    NumCtx];
-  ctx_plan_t                     plan_next     [    NumCtx];
-  ctx_link_t                     link_next     [    NumCtx];
-  logic         [    NumCtx-1:0] ctx_start;
-
-  function automatic logic idle_like(patch_state_e value);
-    return value == PatchIdle || value == PatchHeld;
-  endfunction
+  // Starts promised by the pairings
+  logic    [NumPatches-1:0] xmerge;
+  logic    [NumPatches-1:0] xsplit;
+  dist_t                    xlength       [NumPatches];
+  logic    [NumPatches-1:0] xmerge_xx;
+  logic    [NumPatches-1:0] xshorten;
 
   function automatic dist_t larger(dist_t a, dist_t b);
     return (b > a) ? b : a;
   endfunction
 
-  // Find patches free after this round
-  always_comb begin
-    for (int p = 0; p < NumPatches; p++) begin
-      free[p] = state[p] == PatchIdle || state[p] == PatchHeld || state[p] == PatchSplit ||
-          state[p] == PatchMeasure ||
-          ((state[p] == PatchRotate || state[p] == PatchWait) && last_round[p]);
-      ends_soon[p] = free[p] && state[p] != PatchHeld ||
-          ((state[p] == PatchRotate || state[p] == PatchWait) && !last_round[p] &&
-           left[p] == CountW'(1));
-      merge_end[p] = (state[p] == PatchMerge && last_round[p]) || state[p] == PatchMerged;
-      near_end[p] = merge_end[p] || (state[p] == PatchMerge && left[p] == CountW'(1));
-    end
-  end
+  lsc_sched_patch u_patch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .boundary     (boundary),
+      .patch_cfg    (patch_cfg),
+      .head         (head),
+      .release_patch(release_patch),
+      .instr        (instr),
+      .start        (start),
+      .length       (length),
+      .xmerge       (xmerge),
+      .xsplit       (xsplit),
+      .xlength      (xlength),
+      .xmerge_xx    (xmerge_xx),
+      .xshorten     (xshorten),
+      .free         (free),
+      .ends_soon    (ends_soon),
+      .merge_end    (merge_end),
+      .near_end     (near_end),
+      .merge_ctx    (merge_ctx),
+      .held         (held),
+      .arm_valid    (arm_valid),
+      .arm_idx      (arm_idx),
+      .action_next  (action_next),
+      .in_mask_next (in_mask_next),
+      .in_mask      (in_mask)
+  );
 
-  // Find free contexts. A release in this cycle counts, because with a deadline
-  // of 60 the last parity closes at the end of phase 63 and its release lands on
-  // phase 0.
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      ctx_free[c] = !(ctx_open[c] && !ctx_done[c]) && !reserved[c] && mode[c] != CtxMerge &&
-          mode[c] != CtxMerged;
-    end
-  end
+  lsc_sched_plan u_plan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .boundary       (boundary),
+      .round          (round),
+      .ctx_done       (ctx_done),
+      .reserved       (reserved),
+      .ctx_free       (ctx_free),
+      .ctx_busy       (ctx_busy),
+      .instr          (instr),
+      .length         (length),
+      .grant          (grant),
+      .grant_local    (grant_local),
+      .grant_idx      (grant_idx),
+      .take_sel       (take_sel),
+      .split_sel      (split_sel),
+      .pair           (pair),
+      .start_merge    (start_merge),
+      .start_split    (start_split),
+      .grant_split    (grant_split),
+      .grant_id       (grant_id),
+      .grant_entry    (grant_entry),
+      .hello          (hello),
+      .xmerge         (xmerge),
+      .xsplit         (xsplit),
+      .xlength        (xlength),
+      .xmerge_xx      (xmerge_xx),
+      .xshorten       (xshorten),
+      .plan           (plan),
+      .ctx_active_next(ctx_active_next),
+      .ctx_active     (ctx_active)
+  );
 
   lsc_sched_request u_request (
       .clk          (clk),
@@ -314,76 +315,6 @@ module lsc_sched_grant
     end
   end
 
-  // Collect the promised starts of the pairings
-  always_comb begin
-    xmerge = '0;
-    xsplit = '0;
-    xmerge_xx = '0;
-    xshorten = '0;
-    ctx_shorten = '0;
-    ctx_xmerge = '0;
-    ctx_xsplit = '0;
-    for (int x = 0; x < NumPatches; x++) begin
-      xlength[x] = '0;
-    end
-    for (int c = 0; c < NumCtx; c++) begin
-      ctx_xplan[c]   = '0;
-      ctx_xlink[c]   = '0;
-      ctx_xlength[c] = '0;
-    end
-    for (int k = 0; k < NumPairs; k++) begin
-      patch_t x;
-      ctx_t   c;
-      logic   owner;
-      x = pair[k].patch;
-      c = pair[k].ctx;
-      owner = pair[k].role == RoleOwner;
-      // Cut a broken owner's merge short so that its next round is its last.
-      // Its commit entry then sees the end of its active rounds in the plan.
-      if (boundary && owner && pair[k].step == PairRunning && pair[k].broken &&
-          !hello[k/NumLinkTags] && mode[c] == CtxMerge && ctx_left[c] != '0) begin
-        xshorten[x] = 1'b1;
-        ctx_shorten[c] = 1'b1;
-      end
-      if (start_merge[k]) begin
-        xmerge[x] = 1'b1;
-        xlength[x] = pair[k].length;
-        xmerge_xx[x] = pair[k].merge_xx;
-        ctx_xmerge[c] = 1'b1;
-        ctx_xlength[c] = pair[k].length;
-        ctx_xplan[c] = '{
-            active: 1'b1,
-            entry_valid: owner,
-            entry: owner ? pair[k].merge_entry : '0,
-            op_id: owner ? pair[k].merge_id : '0,
-            parity_round: 1'b1,
-            last_round: pair[k].length == dist_t'(1)
-        };
-      end
-      if (start_split[k] || grant_split[k]) begin
-        xsplit[x] = 1'b1;
-        ctx_xsplit[c] = 1'b1;
-        ctx_xplan[c] = '{
-            active: 1'b1,
-            entry_valid: owner,
-            entry: !owner ? '0 : grant_split[k] ? grant_entry[k] : pair[k].split_entry,
-            op_id: !owner ? '0 : grant_split[k] ? grant_id[k] : pair[k].split_id,
-            parity_round: 1'b1,
-            last_round: 1'b1
-        };
-      end
-      if (start_merge[k] || start_split[k] || grant_split[k]) begin
-        ctx_xlink[c] = '{
-            role: pair[k].role,
-            link_west: k >= NumLinkTags,
-            tag: link_tag_t'(k % NumLinkTags),
-            epoch: pair[k].epoch,
-            split_round: start_split[k] || grant_split[k]
-        };
-      end
-    end
-  end
-
   // Start the granted patches. A partner's split leaves its queue when its
   // promised split starts.
   always_comb begin
@@ -425,278 +356,8 @@ module lsc_sched_grant
     end
   end
 
-  // Arm every conditional that may arm in this cycle. In the phase-0 cycle
-  // state_cur still holds the round that has just ended, so only state counts.
-  always_comb begin
-    arm_pop  = '0;
-    arm_hold = '0;
-    for (int x = 0; x < NumPatches; x++) begin
-      logic holding;
-      logic round_free;
-      holding = held[x] && !release_patch[x];
-      round_free = idle_like(state[x]) && (boundary || idle_like(state_cur[x]));
-      if (head[x].valid && head[x].instr.opcode == OpCond && !holding) begin
-        if (head[x].instr.cond_pauli) begin
-          arm_pop[x] = 1'b1;
-        end else if (patch_cfg[x].enable && round_free) begin
-          arm_pop[x]  = 1'b1;
-          arm_hold[x] = 1'b1;
-        end
-      end
-    end
-    pop = start | xpop | arm_pop | retire_pop;
-  end
-
-  // Decide each patch's next round
-  always_comb begin
-    for (int x = 0; x < NumPatches; x++) begin
-      state_next[x] = PatchIdle;
-      left_next[x]  = '0;
-      last_next[x]  = 1'b1;
-      if (held[x] || arm_hold[x]) begin
-        state_next[x] = PatchHeld;
-      end else if (xsplit[x]) begin
-        state_next[x] = PatchSplit;
-      end else if (xmerge[x]) begin
-        state_next[x] = PatchMerge;
-        left_next[x]  = CountW'(xlength[x]) - 1'b1;
-        last_next[x]  = xlength[x] == dist_t'(1);
-      end else if (state[x] == PatchMerge && !last_round[x]) begin
-        state_next[x] = PatchMerge;
-        left_next[x]  = xshorten[x] ? '0 : left[x] - 1'b1;
-        last_next[x]  = xshorten[x] || left[x] == CountW'(1);
-      end else if (merge_end[x]) begin
-        state_next[x] = start[x] ? PatchSplit : PatchMerged;
-      end else if ((state[x] == PatchRotate || state[x] == PatchWait) && !last_round[x]) begin
-        state_next[x] = state[x];
-        left_next[x]  = left[x] - 1'b1;
-        last_next[x]  = left[x] == CountW'(1);
-      end else if (start[x]) begin
-        case (instr[x].opcode)
-          OpMergeZz, OpMergeXx: begin
-            state_next[x] = PatchMerge;
-            left_next[x]  = CountW'(length[x]) - 1'b1;
-            last_next[x]  = length[x] == dist_t'(1);
-          end
-          OpMeasure: state_next[x] = PatchMeasure;
-          OpRotate: begin
-            state_next[x] = PatchRotate;
-            left_next[x]  = CountW'(patch_cfg[x].distance) - 1'b1;
-            last_next[x]  = patch_cfg[x].distance == dist_t'(1);
-          end
-          default: begin
-            state_next[x] = PatchWait;
-            left_next[x]  = instr[x].aux - 1'b1;
-            last_next[x]  = instr[x].aux == CountW'(1);
-          end
-        endcase
-      end
-    end
-  end
-
-  // Derive actions for the mask
-  always_comb begin
-    for (int x = 0; x < NumPatches; x++) begin
-      logic xx;
-      logic bx;
-      xx = xmerge[x] ? xmerge_xx[x] : start[x] ? instr[x].opcode == OpMergeXx : merge_xx[x];
-      bx = start[x] ? instr[x].basis_x : basis_x[x];
-      in_mask_next[x] = patch_cfg[x].enable && state_next[x] != PatchMeasure;
-      case (state_next[x])
-        PatchMerge, PatchMerged: action_next[x] = xx ? ActMergeXx : ActMergeZz;
-        PatchSplit: action_next[x] = ActSplit;
-        PatchMeasure: action_next[x] = bx ? ActMeasureX : ActMeasureZ;
-        PatchRotate: action_next[x] = ActRotate;
-        default: action_next[x] = ActIdle;
-      endcase
-      if (!patch_cfg[x].enable) begin
-        action_next[x] = ActOff;
-      end
-    end
-  end
-
-  // Plan each context's next round
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      logic   split_start;
-      entry_t split_entry;
-      op_id_t split_id;
-      logic   take_grant;
-      logic   take_measure;
-      dist_t  take_left;
-      entry_t take_entry;
-      op_id_t take_id;
-      logic   take_last;
-      mode_next[c] = CtxNone;
-      ctx_left_next[c] = '0;
-      plan_next[c] = '0;
-      link_next[c] = '0;
-      split_start = 1'b0;
-      split_entry = '0;
-      split_id = '0;
-      ctx_start[c] = 1'b0;
-      // Take the fields of the one request that may claim the context, and
-      // let only its grant wait
-      take_grant = 1'b0;
-      take_measure = 1'b0;
-      take_left = '0;
-      take_entry = '0;
-      take_id = '0;
-      take_last = 1'b0;
-      for (int i = 0; i < NumPatches; i++) begin
-        if (take_sel[c][i]) begin
-          take_grant |= grant[i];
-          take_measure |= instr[i].opcode == OpMeasure;
-          take_left |= length[i] - 1'b1;
-          take_entry |= grant_idx[i];
-          take_id |= instr[i].op_id;
-          take_last |= instr[i].opcode == OpMeasure || length[i] == dist_t'(1);
-        end
-        if (split_sel[c][i]) begin
-          split_start |= grant_local[i];
-          split_entry |= grant_idx[i];
-          split_id |= instr[i].op_id;
-        end
-      end
-      if (take_grant) begin
-        mode_next[c] = take_measure ? CtxMeasure : CtxMerge;
-        ctx_left_next[c] = take_left;
-        plan_next[c].entry = take_entry;
-        plan_next[c].op_id = take_id;
-        plan_next[c].last_round = take_last;
-      end
-      if (mode_next[c] != CtxNone) begin
-        ctx_start[c] = 1'b1;
-        plan_next[c].active = 1'b1;
-        plan_next[c].entry_valid = 1'b1;
-        plan_next[c].parity_round = 1'b1;
-      end else if (ctx_xmerge[c]) begin
-        ctx_start[c] = 1'b1;
-        mode_next[c] = CtxMerge;
-        ctx_left_next[c] = ctx_xlength[c] - 1'b1;
-        plan_next[c] = ctx_xplan[c];
-        link_next[c] = ctx_xlink[c];
-      end else if (ctx_xsplit[c] && (mode[c] == CtxMerge || mode[c] == CtxMerged)) begin
-        mode_next[c] = CtxSplit;
-        plan_next[c] = ctx_xplan[c];
-        link_next[c] = ctx_xlink[c];
-      end else if (mode[c] == CtxMerge && ctx_left[c] != '0) begin
-        mode_next[c] = CtxMerge;
-        ctx_left_next[c] = ctx_shorten[c] ? '0 : ctx_left[c] - 1'b1;
-        plan_next[c] = plan.ctx[c];
-        plan_next[c].parity_round = 1'b0;
-        plan_next[c].last_round = ctx_shorten[c] || ctx_left[c] == dist_t'(1);
-        link_next[c] = ctx_link[c];
-      end else if (mode[c] == CtxMerge || mode[c] == CtxMerged) begin
-        plan_next[c].active = 1'b1;
-        link_next[c] = ctx_link[c];
-        if (split_start) begin
-          mode_next[c] = CtxSplit;
-          plan_next[c].entry_valid = 1'b1;
-          plan_next[c].entry = split_entry;
-          plan_next[c].op_id = split_id;
-          plan_next[c].parity_round = 1'b1;
-          plan_next[c].last_round = 1'b1;
-        end else begin
-          mode_next[c] = CtxMerged;
-          plan_next[c].op_id = plan.ctx[c].op_id;
-        end
-      end
-      ctx_active_next[c] = plan_next[c].active;
-    end
-  end
-
-  // Step the patches
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int x = 0; x < NumPatches; x++) begin
-        state[x] <= PatchIdle;
-        state_cur[x] <= PatchIdle;
-        left[x] <= '0;
-        last_round[x] <= 1'b1;
-        merge_xx[x] <= 1'b0;
-        basis_x[x] <= 1'b0;
-        merge_ctx[x] <= '0;
-      end
-      in_mask <= '0;
-    end else if (boundary) begin
-      for (int x = 0; x < NumPatches; x++) begin
-        state[x] <= state_next[x];
-        state_cur[x] <= state[x];
-        left[x] <= left_next[x];
-        last_round[x] <= last_next[x];
-        if (start[x]) begin
-          merge_xx[x]  <= instr[x].opcode == OpMergeXx;
-          basis_x[x]   <= instr[x].basis_x;
-          merge_ctx[x] <= instr[x].ctx;
-        end
-        if (xmerge[x]) begin
-          merge_xx[x] <= xmerge_xx[x];
-        end
-      end
-      in_mask <= in_mask_next;
-    end
-  end
-
-  // Hold patches for non-Pauli conditionals
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= '0;
-    end else begin
-      held <= (held & ~release_patch) | arm_hold;
-    end
-  end
-
-  // Send the arming strobes unregistered, so that a conditional decided not
-  // taken at arming releases its patch in the next cycle.
-  always_comb begin
-    arm_valid = arm_pop;
-    for (int x = 0; x < NumPatches; x++) begin
-      arm_idx[x] = head[x].instr.cond_idx;
-    end
-  end
-
-  // Step the contexts. A reserved context shows busy to the map swap.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NumCtx; c++) begin
-        mode[c] <= CtxNone;
-        ctx_left[c] <= '0;
-        ctx_link[c] <= '0;
-        plan.ctx[c] <= '0;
-        plan.xlink[c] <= '0;
-      end
-      ctx_open   <= '0;
-      ctx_active <= '0;
-    end else begin
-      if (boundary) begin
-        for (int c = 0; c < NumCtx; c++) begin
-          mode[c] <= mode_next[c];
-          ctx_left[c] <= ctx_left_next[c];
-          ctx_link[c] <= link_next[c];
-          plan.ctx[c] <= plan_next[c];
-          plan.xlink[c] <= link_next[c];
-        end
-        ctx_active <= ctx_active_next;
-      end
-      ctx_open <= (ctx_open & ~ctx_done) | ctx_start;
-    end
-  end
-
-  assign ctx_busy = ctx_open | reserved;
-
-  // Send the plan in phase 1
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      plan.valid <= 1'b0;
-      plan.round <= '0;
-    end else begin
-      plan.valid <= boundary;
-      if (boundary) begin
-        plan.round <= round + 1'b1;
-      end
-    end
-  end
+  // Pop the heads that leave the queues
+  assign pop = start | xpop | arm_valid | retire_pop;
 
   // Claim commit entries in phase 1. Granted requests have ports of their
   // own, so the fields of each port are ORed.
