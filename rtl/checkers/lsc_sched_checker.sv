@@ -53,6 +53,8 @@ module lsc_sched_checker
     input qidx_t                      fifo_mem          [NumPatches][ QueueDepth],
     input logic      [NumPatches-1:0] pop,
     input logic      [NumPatches-1:0] head_valid,
+    input head_t                      head              [NumPatches],
+    input qidx_t                      head_rank         [NumPatches],
     input logic                       frame_start,
     input logic                       asked_valid,
     input logic                       buffer_full
@@ -189,6 +191,18 @@ module lsc_sched_checker
 
     a_grant_boundary :
     assert property (@(posedge clk) disable iff (!rst_n) |claims |-> boundary);
+
+    // One pairing at most reserves the context
+    logic [NumPairs-1:0] holds;
+    always_comb begin
+      for (int k = 0; k < NumPairs; k++) begin
+        holds[k] = pair[k].step inside {PairHeld, PairGoDecoded, PairGoSent} &&
+            pair[k].ctx == ctx_t'(c);
+      end
+    end
+
+    a_one_reservation :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holds));
   end
 
   // Commit entries within the free count of the phase-0 cycle, each once
@@ -241,6 +255,18 @@ module lsc_sched_checker
       live
   ) == queue_level);
 
+  // Heads that are cross-instance merges
+  logic [NumPatches-1:0] cross_head;
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      logic taker;
+      logic linked;
+      taker = takes_ctx(head[p].instr.opcode);
+      linked = is_cross(head[p].instr.opcode, head[p].instr.role);
+      cross_head[p] = head_valid[p] && taker && linked;
+    end
+  end
+
   for (genvar p = 0; p < NumPatches; p++) begin : g_fifo
     a_fifo_level :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_count[p] <= queue_level);
@@ -250,6 +276,39 @@ module lsc_sched_checker
 
     a_fifo_pop :
     assert property (@(posedge clk) disable iff (!rst_n) pop[p] |-> head_valid[p]);
+
+    // Heads change only when popped and are empty after a reset, and the
+    // push counters give merges of one link tag distinct stamps, as the grant
+    // proof assumes
+    head_t head_here;
+    assign head_here = head[p];
+
+    a_head_held :
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[p] && !pop[p] |=> $stable(
+        head_here
+    ));
+
+    a_head_reset :
+    assert property (@(posedge clk) !rst_n |=> !head_valid[p]);
+
+    for (genvar q = p + 1; q < NumPatches; q++) begin : g_other
+      a_head_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid[p] && head_valid[q] |->
+          ((head[p].entry == head[q].entry) ?
+           (head[p].instr == head[q].instr && head_rank[p] == head_rank[q]) :
+           (head_rank[p] != head_rank[q])));
+
+      logic same_tag;
+      assign same_tag = cross_head[p] && cross_head[q] && head[p].entry != head[q].entry &&
+          head[p].instr.link_west == head[q].instr.link_west &&
+          head[p].instr.tag == head[q].instr.tag;
+
+      a_head_tag_stamp :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          same_tag |-> head[p].instr.aux[OrderTagLsb+:OrderW] !=
+          head[q].instr.aux[OrderTagLsb+:OrderW]);
+    end
 
     // Check the registered head index wherever a refill may read it
     a_fifo_first :
@@ -368,6 +427,8 @@ bind lsc_sched lsc_sched_checker u_checker (
     .fifo_mem          (u_queue.fifo_mem),
     .pop               (pop),
     .head_valid        (u_queue.head_valid),
+    .head              (head),
+    .head_rank         (head_rank),
     .frame_start       (u_mask.frame_start),
     .asked_valid       (u_mask.asked_valid),
     .buffer_full       (u_mask.buf_valid[2])
