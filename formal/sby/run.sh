@@ -15,19 +15,22 @@ runs=(
   "lsc_link prove_east"
   "lsc_link prove_west"
   "lsc_parity_xlink prove"
+  "lsc_sched_grant prove"
   "lsc_commit cover"
   "lsc_ffwd cover"
   "lsc_link cover"
   "lsc_parity_xlink cover"
+  "lsc_sched_grant cover"
 )
 
 # Package constants that a unit's tasks reduce, as NAME=VALUE, for every task
 # of the unit or for one task. The commit unit is proved at full size, and its
 # cover task runs at 8 entries because the solver takes minutes per step at
-# 16.
+# 16. The grant proof did not close within the limit at four patches.
 declare -A sizes=(
   [lsc_ffwd]="CondEntries=8"
   [lsc_commit cover]="CommitEntries=8"
+  [lsc_sched_grant]="NumPatches=2"
 )
 
 # Check the tools
