@@ -288,13 +288,14 @@ coverage`` counts them among Verilator's user coverage points. A name with
      - ``lsc_ingest_checker``: ``g_reset_length[k].c_reset_length``,
        ``c_reset_in_event_frame``, ``c_beat_in_reset``,
        ``c_beat_as_reset_ends``; ``lsc_commit_checker``:
-       ``c_record_in_reset``, ``c_record_as_reset_ends``. The reset during a
-       mask frame is not written.
+       ``c_record_in_reset``, ``c_record_as_reset_ends``;
+       ``lsc_sched_checker``: ``c_reset_in_mask_frame``
    * - Reset of one instance for 1 to 40 cycles while the other runs a merge
        across it, and a start 6 rounds before the round number wraps
-     - ``reset_mid_traffic``
-     - ``lsc_regs_checker``: ``c_start_before_wrap``. The reset under a
-       merge across instances is not written.
+     - ``reset_mid_traffic``, ``link_reset_owner``, ``link_reset_partner``
+     - ``lsc_regs_checker``: ``c_start_before_wrap``;
+       ``lsc_parity_checker``: ``c_reset_in_cross_merge`` in the block that
+       is reset, ``c_hello_in_cross_merge`` in the block that runs on
    * - Frame X turned to Y by S and by S dagger, then a byproduct X or Y
        committed after the gate
      - ``frame_s_gate``
@@ -330,9 +331,10 @@ Some cover properties are looser than their point or are missing:
   push.
 * The frame sees S and S dagger as the same update, so the gate kind is
   covered at the issue port.
-* The reset during a mask frame belongs to the scheduler checker, and the
-  reset under a merge across instances is not yet written as a cover
-  property. The link tests reach it.
+* A reset during a mask frame counts when ``mask_tvalid`` was high in the
+  cycle before the reset, and a reset under a merge across the boundary when
+  the parity checker followed a cross-instance pairing of the block in that
+  cycle.
 
 
 Cross-instance merges and back-to-back conditionals

@@ -276,6 +276,26 @@ module lsc_parity_checker
     end
   end
 
+  // Reset of this block while it runs a merge across the boundary, and the
+  // HELLO of the neighbor's reset reaching such a merge
+  logic cross_running;
+  logic cross_hello;
+
+  always_comb begin
+    cross_running = 1'b0;
+    cross_hello   = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      cross_running |= x_busy[c];
+      cross_hello |= x_busy[c] && hello[x_west[c]];
+    end
+  end
+
+  c_reset_in_cross_merge :
+  cover property (@(posedge clk) rst_n && cross_running ##1 !rst_n);
+
+  c_hello_in_cross_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) cross_hello);
+
   a_timeout_floor :
   assert property (@(posedge clk) disable iff (!rst_n) link_timeout >= 8'(LinkTimeoutMin));
 

@@ -316,6 +316,10 @@ module lsc_sched_checker
       retire_pop
   ) && !boundary);
 
+  // Reset while a mask frame is on the port
+  c_reset_in_mask_frame :
+  cover property (@(posedge clk) rst_n && mask_tvalid ##1 !rst_n);
+
 endmodule
 
 bind lsc_sched lsc_sched_checker u_checker (
