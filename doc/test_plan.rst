@@ -359,11 +359,17 @@ draws the partner's half of every cross-instance parity and flips some of its
 results, and the owner's half then realizes the chosen outcome, so the decoder
 model returns the corrections of both halves.
 
-A monitor bound into every block measures, for each partial report that a
-block sends as partner, the edges from its last seam beat to the decode at the
-owner, which the link timing places one edge after the beat leaves. Every test
-prints the worst figure and fails above 7 edges, and it fails when a local
-seam parity measured by the checkers closes later than 4 edges.
+A monitor bound into every block (``dv/tb/lsc_seam_monitor.sv``) measures
+target (b) across the boundary from seam events that the parity checker
+exports. It counts the edges from the edge that accepts the later of the two
+halves' last seam beats to the edge at which the owner's joint parity reaches
+the commit unit. The partner's monitor hands its half to the owner's through
+the testbench package. A joint parity later than 7 edges is an error at once,
+and every test prints the worst figure beside the local one, which the
+checkers assert at 4 edges. A round with an erased half, a report that
+missed the link timeout or the neighbor model as partner is counted as
+untimed. The monitor also prints the edges from the partner's last seam beat
+to the decode of its report at the owner.
 
 The model checks issue timing exactly in every test. A conditional's beat is
 due in the cycle after edge 2, where edge 1 is the commit that decides it or
@@ -475,6 +481,13 @@ Further link cases
        round, arrives one cycle after the link timeout. The owner must settle
        the round as erased, raise one link error and commit the operation as
        unreliable.
+   * - ``link_joint_parity_latency``
+     - Target (b) across the boundary. Each block owns a merge with the
+       other, and every seam word of both halves arrives in the first phases
+       of the readout window with ``DEADLINE`` at 48. Each owner must give the
+       joint parity of the merge and of the split within 7 edges of the
+       later half's last seam beat, long before phase ``D+3``, and the test
+       fails unless both are timed.
 
 Coverage closing tests
 ======================

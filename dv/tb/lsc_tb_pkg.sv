@@ -316,4 +316,21 @@ package lsc_tb_pkg;
     return rng_below(state, 100) < percent;
   endfunction
 
+  // Partner halves of cross-boundary parity rounds, handed from the seam
+  // monitor of the partner to that of the owner. Wire w + 1 joins the blocks
+  // at chain positions w and w + 1, so the outer wires face neighbor models.
+  localparam int NumChainWires = 3;
+
+  typedef struct {
+    longint window;
+    longint accepted;
+    bit timed;
+  } partial_half_t;
+
+  partial_half_t partial_halves[NumChainWires][NumLinkTags][$];
+
+  function automatic int chain_wire(int position, int link);
+    return link == LinkEast ? position + 1 : position;
+  endfunction
+
 endpackage

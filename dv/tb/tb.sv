@@ -271,18 +271,33 @@ module tb;
       .cor_tdata (cor_tdata[1])
   );
 
-  // Cross-boundary parity monitors
+  // Cross-boundary parity monitors, fed by the parity checker of each block
   bind lsc_top lsc_seam_monitor seam_monitor (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ro_tvalid    (ro_tvalid),
-      .ro_tready    (ro_tready),
-      .ro_tdata     (ro_tdata),
-      .east_tx_valid(east_tx_valid),
-      .east_tx_data (east_tx_data),
-      .west_tx_valid(west_tx_valid),
-      .west_tx_data (west_tx_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ro_tvalid     (ro_tvalid),
+      .ro_tready     (ro_tready),
+      .ro_tdata      (ro_tdata),
+      .east_tx_valid (east_tx_valid),
+      .east_tx_data  (east_tx_data),
+      .west_tx_valid (west_tx_valid),
+      .west_tx_data  (west_tx_data),
+      .boundary      (u_parity.u_parity_checker.boundary),
+      .seam_beat     (u_parity.u_parity_checker.seam_beat),
+      .pair_busy     (u_parity.u_parity_checker.x_busy),
+      .pair_owner    (u_parity.u_parity_checker.x_owner),
+      .pair_west     (u_parity.u_parity_checker.x_west),
+      .pair_tag      (u_parity.u_parity_checker.x_tag),
+      .partial_sent  (u_parity.u_parity_checker.partial_sent),
+      .partial_erased(u_parity.u_parity_checker.partial_erased),
+      .joint_parity  (u_parity.u_parity_checker.joint_parity),
+      .joint_erased  (u_parity.u_parity_checker.par_erased)
   );
+
+  initial begin
+    dut_a.seam_monitor.position = 0;
+    dut_b.seam_monitor.position = 1;
+  end
 
   // Reference models, one per block
   lsc_model model[NumBlocks];
@@ -455,6 +470,17 @@ module tb;
     if (dut_a.u_parity.u_parity_checker.worst_latency > 4
         || dut_b.u_parity.u_parity_checker.worst_latency > 4)
       fail("a local seam parity closed later than 4 edges after its last seam beat");
+    $display(
+        "dut_a as owner: joint seam parity reached the commit unit at most %0d edges after the later half's last seam beat, over %0d parities, %0d untimed",
+        dut_a.seam_monitor.joint_worst, dut_a.seam_monitor.joint_samples,
+        dut_a.seam_monitor.joint_untimed);
+    $display(
+        "dut_b as owner: joint seam parity reached the commit unit at most %0d edges after the later half's last seam beat, over %0d parities, %0d untimed",
+        dut_b.seam_monitor.joint_worst, dut_b.seam_monitor.joint_samples,
+        dut_b.seam_monitor.joint_untimed);
+    if (dut_a.seam_monitor.joint_late > 0 || dut_b.seam_monitor.joint_late > 0)
+      fail(
+          "a joint seam parity reached the commit unit later than 7 edges after its last seam beat");
     $display(
         "dut_a as partner: owner decoded its partial at most %0d edges after its last seam beat, over %0d partials, %0d erased",
         dut_a.seam_monitor.worst, dut_a.seam_monitor.samples, dut_a.seam_monitor.erased_reports);

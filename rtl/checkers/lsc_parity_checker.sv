@@ -259,6 +259,19 @@ module lsc_parity_checker
 
   end
 
+  // Seam events for the testbench's cross-boundary latency monitor
+  logic partial_sent  [NumCtx];
+  logic partial_erased[NumCtx];
+  logic joint_parity  [NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      partial_sent[c]   = tx_now[c] && tx_report[x_west[c]][x_tag[c]].partial;
+      partial_erased[c] = tx_report[x_west[c]][x_tag[c]].erased;
+      joint_parity[c]   = par_valid[c] && x_busy[c] && x_owner[c];
+    end
+  end
+
   // Every report sent belongs to a partner pairing
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     for (genvar t = 0; t < NumLinkTags; t++) begin : g_tag
