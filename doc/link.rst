@@ -320,8 +320,11 @@ following:
 * It cancels every pairing on the link whose merge has not started (queued,
   held, GO sent or decoded), and marks every queued cross-instance
   instruction on that link. A marked instruction retires when it reaches the
-  head of its queues. An owner's retired merge and split commit their IDs at
-  once with the unreliable flag and outcome 0, and free any reservation.
+  head of its queues. An owner's retired merge and split commit their IDs
+  with the unreliable flag and outcome 0, and free any reservation. The
+  retires of a link commit in any order, each within 24 cycles after its
+  instruction heads its queue, or after the HELLO for a merge whose GO it
+  cancels.
 * It breaks every pairing on the link whose merge has started, which is from
   the capture of its first mask frame on. That frame is captured at the edge
   that ends phase 0 of round ``r``, so a HELLO decoded in phase 1 or later of

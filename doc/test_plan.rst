@@ -352,9 +352,18 @@ cross-instance split whose pairing has split or was cancelled or broken
 leaves the queue when it heads it, and of two merges of one tag that request
 in one decision only the older takes the tag. A retire changes no frame bit,
 and every event that raises the link cause counts once in ``CNT_LINK_ERR``.
-The cycle and order of retires are free, so the outcome table and the log are
-not compared for 24 cycles after each retire, and the round of a retired ID's
-log entry is taken from either round that this window touches. The stimulus
+
+The order of retires is free, and each retire may commit anywhere in the
+window that the link protocol specification gives (Reset and HELLO), so the
+model compares the retires as a set. Every retired ID must commit exactly
+once, with outcome 0 and unreliable. In its window ``OUTCOME`` of that ID may
+show its old value or the retired one, ``LOG_STATUS`` may count its entry or
+not, and ``cor_tready`` may fall for one cycle for each retire, never for two
+cycles in a row. The log entry must carry the round of the cycle in which the
+retire leaves the scheduler, which the model places from the first cycle of
+the window to 4 cycles later for every retire then open. A commit that may
+wait for a retire is compared without its exact cycle, and every other
+comparison stays on during the window. The stimulus
 draws the partner's half of every cross-instance parity and flips some of its
 results, and the owner's half then realizes the chosen outcome, so the decoder
 model returns the corrections of both halves.

@@ -56,9 +56,18 @@ package lsc_model_pkg;
   localparam int EventQueueDepth = 8;
   localparam int LinkEventsPerCycle = 4;
 
-  // Cycles after a retire in which the outcome table and the log are not
-  // compared, because the order and cycle of retires are free
-  localparam int RetireSlack = 24;
+  // A retire commits within this many cycles after it may first commit, in
+  // any order with the other retires of its link (link protocol, Reset and
+  // HELLO)
+  localparam int RetireWindow = 24;
+
+  // Cycles that a retire may wait for the commit unit after it leaves the
+  // scheduler, during which it may hold cor_tready low for one cycle
+  // (interface, Cross-instance merges and Correction stream)
+  localparam int RetireWaitMax = 2;
+
+  // OUTCOME bits 3:0 of a retired ID: unreliable, outcome 0, committed
+  localparam logic [3:0] RetiredOutcome = 4'b1010;
 
   // Arming is exact while no other patch has had more instructions queued
   // than its head registers within this many cycles
@@ -251,7 +260,21 @@ package lsc_model_pkg;
     bit round_known;
     longint commit_cycle;
     bit exact;
+    bit retire;
+    longint commit_first;
+    longint commit_last;
   } log_entry_t;
+
+  // A retire that may commit from cycle first to cycle last. Its request, which
+  // names the round of its log entry, falls between first and request_last.
+  typedef struct {
+    longint first;
+    longint last;
+    longint request_last;
+    bit committed;
+    bit drop_used;
+    logic [3:0] outcome_before;
+  } retire_window_t;
 
   typedef struct {
     longint round;
@@ -343,6 +366,8 @@ package lsc_model_pkg;
     int link_events_in_cycle;
     int link_cycles_shared;
     int retire_ids[$];
+    retire_window_t retire_windows[int];
+    longint ready_drop_cycle;
     int marked_left;
     bit rx_held_valid[NumLinks];
     logic [31:0] rx_held_data[NumLinks];
@@ -563,6 +588,8 @@ package lsc_model_pkg;
       link_event_cycle = -1;
       link_events_in_cycle = 0;
       retire_ids.delete();
+      retire_windows.delete();
+      ready_drop_cycle = -100;
       marked_left = 0;
       hello_cycle = Never;
       for (int l = 0; l < NumLinks; l++) begin
@@ -1102,7 +1129,6 @@ package lsc_model_pkg;
         instrs[s].marked = 1'b1;
         marked_left++;
         touched = 1'b1;
-        if (instrs[s].role == RoleOwner) otab_uncertain_until[instrs[s].id] = Never;
         trace($sformatf("instruction %0d marked by the HELLO", s));
       end
       if (touched) link_event(l, "HELLO cancelled or broke a pairing");
@@ -1157,7 +1183,7 @@ package lsc_model_pkg;
       contexts[c].pairing_hold = 1'b0;
       contexts[c].active_from = Never;
       contexts[c].active_to = -1;
-      otab_uncertain_until[pairings[l][t].merge_id] = Never;
+      open_retire(pairings[l][t].merge_id, p);
       retire_ids.push_back(pairings[l][t].merge_id);
       pairings[l][t] = idle_pairing();
     endfunction
@@ -1258,22 +1284,19 @@ package lsc_model_pkg;
     // its context and tag order
     function void retire_one();
       int heads[$];
-      if (running && phase == 0) return;
-      if (retire_ids.size() > 0) begin
-        if (commits_this_cycle == 0) retire_id(retire_ids.pop_front());
-        return;
-      end
+      int chosen;
+      instr_t instr;
 
-      // Take the queue heads in push order
+      // Take the queue heads in push order, and open the window of every
+      // owner's ID that may retire from now on
       for (int p = 0; p < NumPatches; p++)
       if (patch_queue[p].size() > 0 && patches[p].head_from <= cycle && instrs.exists(
               patch_queue[p][0]
           ))
         heads.push_back(patch_queue[p][0]);
       heads.sort();
-
+      chosen = -1;
       foreach (heads[i]) begin
-        instr_t instr;
         int s;
         s = heads[i];
         instr = instrs[s];
@@ -1286,15 +1309,76 @@ package lsc_model_pkg;
               )))
             continue;
         end else if (instr.opcode != OpSplit || !pairing_gone(s)) continue;
-        if (instr.role == RoleOwner && commits_this_cycle > 0) continue;
-        trace($sformatf("instruction %0d retires", s));
-        void'(patch_queue[instr.patch_a].pop_front());
-        patches[instr.patch_a].head_from = cycle + 1;
-        retired.push_back(s);
-        if (instr.marked) marked_left--;
-        if (instr.role == RoleOwner) retire_id(instr.id);
+        if (instr.role == RoleOwner) open_retire(instr.id, instr.patch_a);
+        if (chosen < 0) chosen = s;
+      end
+
+      // Cancelled GOs first, then one instruction a cycle, outside phase 0
+      if (running && phase == 0) return;
+      if (retire_ids.size() > 0) begin
+        retire_id(retire_ids.pop_front());
         return;
       end
+      if (chosen < 0) return;
+      instr = instrs[chosen];
+      trace($sformatf("instruction %0d retires", chosen));
+      void'(patch_queue[instr.patch_a].pop_front());
+      patches[instr.patch_a].head_from = cycle + 1;
+      retired.push_back(chosen);
+      if (instr.marked) marked_left--;
+      if (instr.role == RoleOwner) retire_id(instr.id);
+    endfunction
+
+    // Open the window in which a retired ID must commit. It leaves the
+    // scheduler, which names the round of its log entry, once the retires
+    // still open have committed, each after up to RetireWaitMax cycles of
+    // waiting, and a late head read may delay it further.
+    function void open_retire(int id, int patch);
+      int pending;
+      longint late;
+      if (retire_windows.exists(id) && !retire_windows[id].committed) return;
+      pending = 1;
+      foreach (retire_windows[other]) if (!retire_windows[other].committed) pending++;
+      late = 0;
+      for (int q = 0; q < NumPatches; q++)
+      if (q != patch && queue_long_cycle[q] >= cycle - ArmWindow) late = ArmLateCycles;
+      retire_windows[id] = '{
+          first: cycle,
+          last: cycle + RetireWindow + late,
+          request_last: cycle + pending * (2 + RetireWaitMax) + late,
+          committed: 1'b0,
+          drop_used: 1'b0,
+          outcome_before: {
+            otab_unreliable[id], otab_outcome[id], otab_committed[id], otab_in_flight[id]
+          }
+      };
+      trace($sformatf("ID %0d may retire from cycle %0d to %0d", id, cycle, retire_windows[id].last
+            ));
+    endfunction
+
+    // An operation that is complete may wait for a retire that commits first
+    function bit retire_busy();
+      foreach (retire_windows[id])
+      if (retire_windows[id].first <= cycle
+            && retire_windows[id].request_last + RetireWaitMax + 1 >= cycle)
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // A retire may take one cycle of cor_tready low while it waits
+    function bit retire_ready_drop();
+      foreach (retire_windows[id])
+      if (!retire_windows[id].drop_used && retire_windows[id].first <= cycle
+            && retire_windows[id].last >= cycle) begin
+        retire_windows[id].drop_used = 1'b1;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit retire_open(int id);
+      return retire_windows.exists(id) && retire_windows[id].first <= cycle &&
+          retire_windows[id].last + 2 >= cycle;
     endfunction
 
     // The pairing of a cross-instance split is gone once the split has been
@@ -1323,7 +1407,9 @@ package lsc_model_pkg;
       op.flip = 1'b0;
       op.unreliable = 1'b1;
       ops[id] = op;
+      if (!retire_windows.exists(id) || retire_windows[id].committed) open_retire(id, 0);
       commit(id, 1'b0, 1'b1);
+      retire_windows[id].committed = 1'b1;
     endfunction
 
     //------------------------------------------------------------------------
@@ -1347,7 +1433,12 @@ package lsc_model_pkg;
     function void check_port_rules(input port_sample_t sample);
       if (sample.ro_tready !== '1)
         report($sformatf("ro_tready is %b outside reset", sample.ro_tready));
-      if (sample.cor_tready !== 1'b1) report("cor_tready is low outside reset");
+      if (sample.cor_tready !== 1'b1) begin
+        if (ready_drop_cycle == cycle - 1) report("cor_tready is low in two cycles in a row");
+        else if (!retire_ready_drop())
+          report("cor_tready is low outside reset with no retire waiting");
+        ready_drop_cycle = cycle;
+      end
       if (sample.psel === 1'b1 && sample.penable === 1'b1 && sample.pready !== 1'b1)
         report("APB access took a wait state");
       if ($isunknown(
@@ -1440,9 +1531,7 @@ package lsc_model_pkg;
           compare_read("XFORM", sample.prdata, expected, '1);
         end
       end else if (a == RegLogStatus) begin
-        if (cycle > log_uncertain_until + 2)
-          compare_read("LOG_STATUS", sample.prdata, {
-                       22'h0, log_overflow, log_level() == 0, 2'b0, 6'(log_level())}, 32'h33F);
+        if (cycle > log_uncertain_until + 2) compare_log_status(sample.prdata);
       end else if (a == RegIrqStatus) begin
         if (cycle - irq_changed > 4)
           compare_read("IRQ_STATUS", sample.prdata, {25'h0, irq_status}, 32'h7F);
@@ -1454,7 +1543,19 @@ package lsc_model_pkg;
       end else if (a >= RegOutcome && a < RegOutcome + 12'h400) begin
         int id;
         id = int'((a - RegOutcome) >> 2);
-        if (cycle > otab_uncertain_until[id])
+        if (retire_open(id)) begin
+          if ($isunknown(
+                  sample.prdata[3:0]
+              ) || (sample.prdata[3:0] != retire_windows[id].outcome_before &&
+                    sample.prdata[3:0] != RetiredOutcome))
+            report($sformatf(
+                   "OUTCOME[%0d] read %08h while it may retire, expected %01h or %01h in bits 3:0",
+                   id,
+                   sample.prdata,
+                   retire_windows[id].outcome_before,
+                   RetiredOutcome
+                   ));
+        end else if (cycle > otab_uncertain_until[id])
           compare_read(
               $sformatf("OUTCOME[%0d]", id), sample.prdata, {
               28'h0, otab_unreliable[id], otab_outcome[id], otab_committed[id], otab_in_flight[id]},
@@ -1483,12 +1584,49 @@ package lsc_model_pkg;
       return names[which];
     endfunction
 
-    // Entries visible to a read in this cycle
-    function int log_level();
-      int level;
-      level = 0;
-      foreach (log_q[i]) if (log_q[i].commit_cycle < cycle) level++;
-      return level;
+    // Entries visible to a read in this cycle. A retire counts as certain
+    // once its window has passed and as possible from its first cycle on.
+    function void log_levels(output int certain, output int possible);
+      certain  = 0;
+      possible = 0;
+      foreach (log_q[i]) begin
+        if (log_q[i].retire) begin
+          if (log_q[i].commit_last < cycle) certain++;
+          if (log_q[i].commit_first < cycle) possible++;
+        end else if (log_q[i].commit_cycle < cycle) begin
+          certain++;
+          possible++;
+        end
+      end
+      foreach (retire_windows[id])
+      if (!retire_windows[id].committed && retire_windows[id].first < cycle) possible++;
+    endfunction
+
+    // The overflow bit is left out while a retire may still fill the log
+    function void compare_log_status(logic [31:0] seen);
+      int certain, possible, level;
+      log_levels(certain, possible);
+      if (possible > LogDepth) possible = LogDepth;
+      level = int'(seen[5:0]);
+      if ($isunknown(
+              seen & 32'h33F
+          ) || level < certain || level > possible || seen[8] != (level == 0) ||
+              ((certain == possible || possible < LogDepth) && seen[9] != log_overflow))
+        report($sformatf(
+               "LOG_STATUS read %08h, expected a level of %0d to %0d and overflow %0d",
+               seen,
+               certain,
+               possible,
+               log_overflow
+               ));
+    endfunction
+
+    function longint first_commit_of(log_entry_t entry);
+      return entry.retire ? entry.commit_first : entry.commit_cycle;
+    endfunction
+
+    function longint last_commit_of(log_entry_t entry);
+      return entry.retire ? entry.commit_last : entry.commit_cycle;
     endfunction
 
     function void read_log(logic [31:0] data);
@@ -1499,7 +1637,7 @@ package lsc_model_pkg;
       end
       if (!data[15]) begin
         foreach (log_q[i])
-        if (log_q[i].exact && log_q[i].commit_cycle < cycle - 1)
+        if ((log_q[i].exact || log_q[i].retire) && last_commit_of(log_q[i]) < cycle - 1)
           report($sformatf(
                  "LOG_DATA read empty, but ID %0d committed in cycle %0d",
                  log_q[i].id,
@@ -1516,12 +1654,16 @@ package lsc_model_pkg;
         return;
       end
       for (int i = 0; i < found; i++)
-      if (log_q[i].exact && log_q[found].exact
-            && log_q[i].commit_cycle < log_q[found].commit_cycle - 1)
+      if ((log_q[i].exact || log_q[i].retire) && (log_q[found].exact || log_q[found].retire)
+            && last_commit_of(
+              log_q[i]
+          ) < first_commit_of(
+              log_q[found]
+          ) - 1)
         report($sformatf(
                "LOG_DATA gave ID %0d before ID %0d, which committed earlier", data[7:0], log_q[i].id
                ));
-      if (log_q[found].exact && log_q[found].commit_cycle >= cycle)
+      if ((log_q[found].exact || log_q[found].retire) && first_commit_of(log_q[found]) >= cycle)
         report($sformatf(
                "LOG_DATA gave ID %0d before its commit in cycle %0d",
                data[7:0],
@@ -3095,7 +3237,7 @@ package lsc_model_pkg;
           job.exact = 1'b0;
           foreach (commit_jobs[i]) commit_jobs[i].exact = 1'b0;
         end
-        if (job.cycle < cycle) job.exact = 1'b0;
+        if (job.cycle < cycle || retire_busy()) job.exact = 1'b0;
         commit(job.id, job.exact);
       end
     endfunction
@@ -3130,7 +3272,6 @@ package lsc_model_pkg;
       otab_changed[id] = cycle;
       commit_cycle_of[id] = cycle;
       if (!exact) otab_uncertain_until[id] = cycle + 4;
-      if (retire) otab_uncertain_until[id] = cycle + RetireSlack;
 
       // Log
       entry.id = id;
@@ -3139,16 +3280,21 @@ package lsc_model_pkg;
       entry.round = round_number(op.parity_round);
       entry.round_late = entry.round;
       entry.round_known = 1'b1;
+      entry.retire = retire;
+      entry.commit_first = cycle;
+      entry.commit_last = cycle;
 
-      // A retire carries the round of its own commit cycle, which may lie
-      // anywhere in the window in which retires are free
+      // A retire carries the round of its request, which falls early in its
+      // window, and commits anywhere in the window
       if (retire) begin
         longint early, late;
-        early = round_index_of(cycle - RetireSlack);
-        late = round_index_of(cycle + RetireSlack);
-        entry.round_known = running && late >= 0;
-        entry.round = round_number(early < 0 ? round_index : early);
+        early = round_index_of(retire_windows[id].first);
+        late = round_index_of(retire_windows[id].request_last);
+        entry.round_known = running && early >= 0;
+        entry.round = round_number(early);
         entry.round_late = round_number(late);
+        entry.commit_first = retire_windows[id].first;
+        entry.commit_last = retire_windows[id].last;
       end
       entry.commit_cycle = cycle;
       entry.exact = exact;
@@ -3156,8 +3302,7 @@ package lsc_model_pkg;
         log_overflow = 1'b1;
         raise(IrqLogOverflow);
       end else log_q.push_back(entry);
-      if (!exact) log_uncertain_until = cycle + 4;
-      if (retire) log_uncertain_until = cycle + RetireSlack;
+      if (!exact && !retire) log_uncertain_until = cycle + 4;
 
       // Frame. A retire leaves it alone, also after records with frame flips,
       // so FRAME reads stay compared around it.
