@@ -497,6 +497,16 @@ Further link cases
        joint parity of the merge and of the split within 7 edges of the
        later half's last seam beat, long before phase ``D+3``, and the test
        fails unless both are timed.
+   * - ``retire_under_records``
+     - dut_a holds fifteen closed measures whose final records wait, and owns
+       a merge whose GO takes its last commit entry. dut_b resets so that
+       dut_a decodes its HELLO in phase 52, while the decoder model sends the
+       fifteen final records in every cycle from phase 51 to phase 1 of the
+       next round. Each retire may wait at most 2 cycles once it leaves the
+       scheduler, so the merge must commit by the fourth edge after the HELLO
+       and the split by the fourth edge after the merge, timed by a
+       non-Pauli conditional on each ID at the issue port. Both log entries
+       must carry the round of the HELLO.
 
 Coverage closing tests
 ======================

@@ -531,6 +531,7 @@ module tb;
   `include "sched_tests.svh"
   `include "mutant_tests.svh"
   `include "coverage_tests.svh"
+  `include "retire_tests.svh"
 
   initial begin
 `ifdef VERILATOR
