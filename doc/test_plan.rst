@@ -352,6 +352,9 @@ cross-instance split whose pairing has split or was cancelled or broken
 leaves the queue when it heads it, and of two merges of one tag that request
 in one decision only the older takes the tag. A retire changes no frame bit,
 and every event that raises the link cause counts once in ``CNT_LINK_ERR``.
+The stimulus draws the partner's half of every cross-instance parity and
+flips some of its results, and the owner's half then realizes the chosen
+outcome, so the decoder model returns the corrections of both halves.
 
 The order of retires is free, and each retire may commit anywhere in the
 window that the link protocol specification gives (Reset and HELLO), so the
@@ -363,10 +366,7 @@ cycles in a row. The log entry must carry the round of the cycle in which the
 retire leaves the scheduler, which the model places from the first cycle of
 the window to 4 cycles later for every retire then open. A commit that may
 wait for a retire is compared without its exact cycle, and every other
-comparison stays on during the window. The stimulus
-draws the partner's half of every cross-instance parity and flips some of its
-results, and the owner's half then realizes the chosen outcome, so the decoder
-model returns the corrections of both halves.
+comparison stays on during the window.
 
 A monitor bound into every block (``dv/tb/lsc_seam_monitor.sv``) measures
 target (b) across the boundary from seam events that the parity checker
