@@ -288,13 +288,14 @@ coverage`` counts them among Verilator's user coverage points. A name with
      - ``lsc_ingest_checker``: ``g_reset_length[k].c_reset_length``,
        ``c_reset_in_event_frame``, ``c_beat_in_reset``,
        ``c_beat_as_reset_ends``; ``lsc_commit_checker``:
-       ``c_record_in_reset``, ``c_record_as_reset_ends``. The reset during a
-       mask frame is not written.
+       ``c_record_in_reset``, ``c_record_as_reset_ends``;
+       ``lsc_sched_checker``: ``c_reset_in_mask_frame``
    * - Reset of one instance for 1 to 40 cycles while the other runs a merge
        across it, and a start 6 rounds before the round number wraps
-     - ``reset_mid_traffic``
-     - ``lsc_regs_checker``: ``c_start_before_wrap``. The reset under a
-       merge across instances is not written.
+     - ``reset_mid_traffic``, ``link_reset_owner``, ``link_reset_partner``
+     - ``lsc_regs_checker``: ``c_start_before_wrap``;
+       ``lsc_parity_checker``: ``c_reset_in_cross_merge`` in the block that
+       is reset, ``c_hello_in_cross_merge`` in the block that runs on
    * - Frame X turned to Y by S and by S dagger, then a byproduct X or Y
        committed after the gate
      - ``frame_s_gate``
@@ -330,9 +331,10 @@ Some cover properties are looser than their point or are missing:
   push.
 * The frame sees S and S dagger as the same update, so the gate kind is
   covered at the issue port.
-* The reset during a mask frame belongs to the scheduler checker, and the
-  reset under a merge across instances is not yet written as a cover
-  property. The link tests reach it.
+* A reset during a mask frame counts when ``mask_tvalid`` was high in the
+  cycle before the reset, and a reset under a merge across the boundary when
+  the parity checker followed a cross-instance pairing of the block in that
+  cycle.
 
 
 Cross-instance merges and back-to-back conditionals
@@ -350,18 +352,33 @@ cross-instance split whose pairing has split or was cancelled or broken
 leaves the queue when it heads it, and of two merges of one tag that request
 in one decision only the older takes the tag. A retire changes no frame bit,
 and every event that raises the link cause counts once in ``CNT_LINK_ERR``.
-The cycle and order of retires are free, so the outcome table and the log are
-not compared for 24 cycles after each retire, and the round of a retired ID's
-log entry is taken from either round that this window touches. The stimulus
-draws the partner's half of every cross-instance parity and flips some of its
-results, and the owner's half then realizes the chosen outcome, so the decoder
-model returns the corrections of both halves.
+The stimulus draws the partner's half of every cross-instance parity and
+flips some of its results, and the owner's half then realizes the chosen
+outcome, so the decoder model returns the corrections of both halves.
 
-A monitor bound into every block measures, for each partial report that a
-block sends as partner, the edges from its last seam beat to the decode at the
-owner, which the link timing places one edge after the beat leaves. Every test
-prints the worst figure and fails above 7 edges, and it fails when a local
-seam parity measured by the checkers closes later than 4 edges.
+The order of retires is free, and each retire may commit anywhere in the
+window that the link protocol specification gives (Reset and HELLO), so the
+model compares the retires as a set. Every retired ID must commit exactly
+once, with outcome 0 and unreliable. In its window ``OUTCOME`` of that ID may
+show its old value or the retired one, ``LOG_STATUS`` may count its entry or
+not, and ``cor_tready`` may fall for one cycle for each retire, never for two
+cycles in a row. The log entry must carry the round of the cycle in which the
+retire leaves the scheduler, which the model places from the first cycle of
+the window to 4 cycles later for every retire then open. A commit that may
+wait for a retire is compared without its exact cycle, and every other
+comparison stays on during the window.
+
+A monitor bound into every block (``dv/tb/lsc_seam_monitor.sv``) measures
+target (b) across the boundary from seam events that the parity checker
+exports. It counts the edges from the edge that accepts the later of the two
+halves' last seam beats to the edge at which the owner's joint parity reaches
+the commit unit. The partner's monitor hands its half to the owner's through
+the testbench package. A joint parity later than 7 edges is an error at once,
+and every test prints the worst figure beside the local one, which the
+checkers assert at 4 edges. A round with an erased half, a report that
+missed the link timeout or the neighbor model as partner is counted as
+untimed. The monitor also prints the edges from the partner's last seam beat
+to the decode of its report at the owner.
 
 The model checks issue timing exactly in every test. A conditional's beat is
 due in the cycle after edge 2, where edge 1 is the commit that decides it or
@@ -473,6 +490,23 @@ Further link cases
        round, arrives one cycle after the link timeout. The owner must settle
        the round as erased, raise one link error and commit the operation as
        unreliable.
+   * - ``link_joint_parity_latency``
+     - Target (b) across the boundary. Each block owns a merge with the
+       other, and every seam word of both halves arrives in the first phases
+       of the readout window with ``DEADLINE`` at 48. Each owner must give the
+       joint parity of the merge and of the split within 7 edges of the
+       later half's last seam beat, long before phase ``D+3``, and the test
+       fails unless both are timed.
+   * - ``retire_under_records``
+     - dut_a holds fifteen closed measures whose final records wait, and owns
+       a merge whose GO takes its last commit entry. dut_b resets so that
+       dut_a decodes its HELLO in phase 52, while the decoder model sends the
+       fifteen final records in every cycle from phase 51 to phase 1 of the
+       next round. Each retire may wait at most 2 cycles once it leaves the
+       scheduler, so the merge must commit by the fourth edge after the HELLO
+       and the split by the fourth edge after the merge, timed by a
+       non-Pauli conditional on each ID at the issue port. Both log entries
+       must carry the round of the HELLO.
 
 Coverage closing tests
 ======================

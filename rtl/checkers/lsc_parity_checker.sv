@@ -259,6 +259,19 @@ module lsc_parity_checker
 
   end
 
+  // Seam events for the testbench's cross-boundary latency monitor
+  logic partial_sent  [NumCtx];
+  logic partial_erased[NumCtx];
+  logic joint_parity  [NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      partial_sent[c]   = tx_now[c] && tx_report[x_west[c]][x_tag[c]].partial;
+      partial_erased[c] = tx_report[x_west[c]][x_tag[c]].erased;
+      joint_parity[c]   = par_valid[c] && x_busy[c] && x_owner[c];
+    end
+  end
+
   // Every report sent belongs to a partner pairing
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     for (genvar t = 0; t < NumLinkTags; t++) begin : g_tag
@@ -275,6 +288,26 @@ module lsc_parity_checker
       assert property (@(posedge clk) disable iff (!rst_n) tx_report[l][t].valid |-> paired);
     end
   end
+
+  // Reset of this block while it runs a merge across the boundary, and the
+  // HELLO of the neighbor's reset reaching such a merge
+  logic cross_running;
+  logic cross_hello;
+
+  always_comb begin
+    cross_running = 1'b0;
+    cross_hello   = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      cross_running |= x_busy[c];
+      cross_hello |= x_busy[c] && hello[x_west[c]];
+    end
+  end
+
+  c_reset_in_cross_merge :
+  cover property (@(posedge clk) rst_n && cross_running ##1 !rst_n);
+
+  c_hello_in_cross_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) cross_hello);
 
   a_timeout_floor :
   assert property (@(posedge clk) disable iff (!rst_n) link_timeout >= 8'(LinkTimeoutMin));
