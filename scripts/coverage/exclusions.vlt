@@ -13,6 +13,3 @@ coverage_off -file "dv/*"
 // reads these lines, because coverage_off does not remove cover properties.
 
 // cover u_regs.u_checker.g_refusal[7].c_refusal_reason Refusal reason 7 is not used by the push checks of the interface, and no push refusal in the design gives it.
-
-// A point that only a failing test reaches, so that no passing run counts it
-// cover u_regs.u_checker.c_log_read_with_commit_full Reached only by log_read_at_commit, which fails on the deviation of the same name in the known issues.
