@@ -166,6 +166,12 @@ merges are left to the reference model.
        reports later than the owner's timeout, so that two timeouts fall in
        each of four cycles and count 8
      - ``link_timeouts_one_cycle``
+   * - An unexpected READY from dut_b and an unexpected GO from the neighbor
+       model decoded by dut_a in the same cycle, which add 2. Then a HELLO
+       from dut_b that cancels a held partner and an unexpected GO in one
+       cycle beside two report timeouts, which add 4, and beside three, which
+       also add 4 because a cycle counts at most four
+     - ``link_errors_both_links``
 
 .. list-table:: Link cover points
    :header-rows: 1

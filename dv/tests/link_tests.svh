@@ -2194,6 +2194,168 @@ task automatic link_timeouts_one_cycle_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// Link errors on both links in one cycle
+//--------------------------------------------------------------------------
+
+// Read CNT_LINK_ERR of dut_a in a chosen cycle
+task automatic link_errors_at(input longint at_cycle, output int count);
+  bit cause;
+  wait_cycle(at_cycle);
+  read_link_errors(0, count, cause);
+endtask
+
+// Compare the rise of CNT_LINK_ERR of dut_a over the cycles around one cycle
+task automatic expect_errors_around(input longint at_cycle, input int earlier, input int rise,
+                                    input string what);
+  int after;
+  link_errors_at(at_cycle + 10, after);
+  link_note($sformatf("CNT_LINK_ERR rose by %0d over %s", after - earlier, what));
+  if (after - earlier != rise)
+    fail($sformatf(
+         "CNT_LINK_ERR of dut_a rose by %0d over %s in cycle %0d, expected %0d",
+         after - earlier,
+         what,
+         at_cycle,
+         rise
+         ));
+endtask
+
+// A beat of neighbor_w on dut_a's west link that must leave in a given cycle
+task automatic expect_neighbor_sent(input longint at_cycle, input string what);
+  bit found;
+  found = 1'b0;
+  foreach (neighbor_w.sent_cycle[i]) if (neighbor_w.sent_cycle[i] == at_cycle) found = 1'b1;
+  if (!found) fail($sformatf("neighbor_w did not send %s in cycle %0d", what, at_cycle));
+endtask
+
+// neighbor_w sends no report for a tag, so every round times out
+function automatic void skip_reports(int tag);
+  for (int k = 0; k <= 3; k++) neighbor_w.set_partner_round(tag, k, 1'b0, 1'b0, 1'b1);
+endfunction
+
+// dut_b resets so that dut_a decodes its HELLO in a given cycle, which
+// cancels the partner that dut_a holds on the east link
+task automatic hello_from_b_at(input longint decode_cycle);
+  reset_window(1, decode_cycle - 30, decode_cycle - 2);
+  wait_cycle(decode_cycle);
+  if (wire_count(1, KindHello, 0, decode_cycle - 1, decode_cycle - 1) != 1)
+    fail($sformatf("the HELLO of dut_b was not on the wire in cycle %0d", decode_cycle - 1));
+endtask
+
+// dut_a decodes an unexpected or counted control beat on each link in the
+// same cycle, first alone and then beside two and three report timeouts of
+// its own merges with neighbor_w, which skips every report. Each link counts
+// its own event, so the pair adds 2, and the four and five events of a cycle
+// add 4.
+task automatic link_errors_both_links_test();
+  longint ready, go[3], target;
+  int number, earlier, index, go_round, late_round;
+  int timeout_phase;
+  link_start(48, 48, LinkTimeoutMin);
+  timeout_phase = 48 + 3 + LinkTimeoutMin;
+
+  // Partners on tag 0 at both ends of the inner link, so that each READY
+  // meets a held partner
+  link_note("pushing a partner merge on tag 0 at both ends of the inner link");
+  push(0, instr_cross(OpMergeZz, 6, 3, 90, RolePartner, LinkEast, 0, PauliI));
+  push(0, instr_cross(OpSplit, 6, 3, 91, RolePartner, LinkEast, 0, PauliI));
+  push(1, instr_cross(OpMergeZz, 6, 3, 92, RolePartner, LinkWest, 0, PauliI));
+  push(1, instr_cross(OpSplit, 6, 3, 93, RolePartner, LinkWest, 0, PauliI));
+  wait_wire(1, KindReady, 0, cycle, 4, "READY of dut_b", ready);
+  if (ready < 0) return;
+
+  // A READY of dut_b and a GO of neighbor_w decoded in the same cycle
+  number = number_at(0, ready) + 2;
+  target = cycle_at(0, number, phase_at(0, ready));
+  link_note($sformatf("both links carry an unexpected control beat in cycle %0d", target));
+  neighbor_w.send_at(go_beat(3, 1'b0, 3), target);
+  link_errors_at(target - 10, earlier);
+  expect_errors_around(target, earlier, 2, "a READY and a GO on the two links");
+  if (wire_count(1, KindReady, 0, target, target) != 1)
+    fail($sformatf("dut_b sent no READY on tag 0 in cycle %0d", target));
+  expect_neighbor_sent(target, "the GO on tag 3");
+
+  // Owner merges on the west link, tags 0 and 1 in the same rounds and tag 2
+  // two rounds later
+  neighbor_w.act_as_partner(0, 3);
+  neighbor_w.act_as_partner(1, 3);
+  skip_reports(0);
+  skip_reports(1);
+  for (int t = 0; t < 3; t++) begin
+    push(0, instr_cross(OpMergeZz, 2 * t, t, 10 + 2 * t, RoleOwner, LinkWest, t, PauliX));
+    push(0, instr_cross(OpSplit, 2 * t, t, 11 + 2 * t, RoleOwner, LinkWest, t, PauliZ));
+    add_cross_op(0, 10 + 2 * t, 2 * t, 1'b0);
+    add_cross_op(0, 11 + 2 * t, 2 * t, 1'b1);
+  end
+  for (int t = 0; t < 2; t++) begin
+    neighbor_w.wait_beat(KindGo, t, cycle, 4 * RoundCycles, index);
+    if (index < 0) begin
+      fail($sformatf("dut_a sent no GO on tag %0d of its west link", t));
+      return;
+    end
+    go[t] = neighbor_w.received_cycle[index];
+  end
+  neighbor_w.act_as_partner(2, 3);
+  skip_reports(2);
+  neighbor_w.wait_beat(KindGo, 2, cycle, 4 * RoundCycles, index);
+  if (index < 0) begin
+    fail("dut_a sent no GO on tag 2 of its west link");
+    return;
+  end
+  go[2] = neighbor_w.received_cycle[index];
+  go_round = number_at(0, go[0]);
+  late_round = number_at(0, go[2]);
+  link_note($sformatf("GO of tags 0 and 1 in round %0d, of tag 2 in round %0d", go_round, late_round
+            ));
+  if (number_at(0, go[1]) != go_round || late_round != go_round + 2) begin
+    fail("the GOs of the west link did not leave in the rounds planned");
+    return;
+  end
+
+  // Merge round k after GO in round g is round g+1+k, and times out in the
+  // round after it. Two timeouts with the two link events make four.
+  target = cycle_at(0, go_round + 3, timeout_phase);
+  link_note($sformatf("two timeouts and a beat on each link in cycle %0d", target));
+  fork
+    hello_from_b_at(target);
+    begin
+      wait_cycle(target - 20);
+      neighbor_w.send_at(go_beat(3, 1'b0, 3), target - 1);
+      link_errors_at(target - 12, earlier);
+    end
+  join
+  expect_errors_around(target, earlier, 4, "two timeouts, a HELLO and a GO");
+  expect_neighbor_sent(target - 1, "the GO on tag 3");
+
+  // Hold the partner again, after the quiet time of dut_b
+  wait_number(0, go_round + 4, 20);
+  link_note("pushing the partner merge of dut_a on tag 0 again");
+  push(0, instr_cross(OpMergeZz, 6, 3, 94, RolePartner, LinkEast, 0, PauliI));
+  push(0, instr_cross(OpSplit, 6, 3, 95, RolePartner, LinkEast, 0, PauliI));
+  wait_wire(0, KindReady, 0, cycle, 2, "READY of dut_a again", ready);
+  if (ready < 0) return;
+
+  // Three timeouts with the two link events make five, which add 4
+  target = cycle_at(0, go_round + 5, timeout_phase);
+  link_note($sformatf("three timeouts and a beat on each link in cycle %0d", target));
+  fork
+    hello_from_b_at(target);
+    begin
+      wait_cycle(target - 20);
+      neighbor_w.send_at(go_beat(3, 1'b0, 3), target - 1);
+      link_errors_at(target - 12, earlier);
+    end
+  join
+  expect_errors_around(target, earlier, 4, "three timeouts, a HELLO and a GO");
+  expect_neighbor_sent(target - 1, "the GO on tag 3");
+
+  // Every merge and split commits unreliable without reports
+  for (int id = 10; id < 16; id++) expect_commit(0, id, 1, 20, "west link operation");
+  link_restart(1, 48, LinkTimeoutMin);
+  link_wrap_up();
+endtask
+
 // Dispatch
 `LSC_TEST("link_late_partner_round", link_late_partner_round_test();)
 `LSC_TEST("link_stale_ready", link_stale_ready_test();)
@@ -2224,3 +2386,4 @@ endtask
 `LSC_TEST("link_hello_at_phase63_split", link_hello_at_phase63_split_test();)
 `LSC_TEST("link_retire_frame", link_retire_frame_test();)
 `LSC_TEST("link_timeouts_one_cycle", link_timeouts_one_cycle_test();)
+`LSC_TEST("link_errors_both_links", link_errors_both_links_test();)
