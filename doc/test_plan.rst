@@ -362,17 +362,30 @@ The stimulus draws the partner's half of every cross-instance parity and
 flips some of its results, and the owner's half then realizes the chosen
 outcome, so the decoder model returns the corrections of both halves.
 
-The order of retires is free, and each retire may commit anywhere in the
-window that the link protocol specification gives (Reset and HELLO), so the
-model compares the retires as a set. Every retired ID must commit exactly
-once, with outcome 0 and unreliable. In its window ``OUTCOME`` of that ID may
-show its old value or the retired one, ``LOG_STATUS`` may count its entry or
-not, and ``cor_tready`` may fall for one cycle for each retire, never for two
-cycles in a row. The log entry must carry the round of the cycle in which the
-retire leaves the scheduler, which the model places from the first cycle of
-the window to 4 cycles later for every retire then open. A commit that may
-wait for a retire is compared without its exact cycle, and every other
-comparison stays on during the window.
+The order of retires is free, and the cycle in which a retire leaves the
+scheduler is not seen at the ports, so the model compares the retires as a
+set. It opens a window for a retire when its instruction heads its queue, or
+when the HELLO cancels its GO, and places the cycle in which it leaves from
+then to 4 cycles later for every retire then open. The retire must commit at
+most 3 edges after that cycle, and within the 24 cycles that the link
+protocol specification gives (Reset and HELLO). Every retired ID must commit
+exactly once, with outcome 0 and unreliable. In its window ``OUTCOME`` of that
+ID may show its old value or the retired one, ``LOG_STATUS`` may count its
+entry or not, and the log entry must carry the round of a cycle in which the
+retire may have left.
+
+``cor_tready`` may fall only in a cycle that follows an accepted final record
+while a retire may be waiting, at most once for each retire and never in two
+cycles in a row. Such a drop fixes the retire. It left the scheduler two
+cycles before the drop and commits at the edge that ends the cycle after it.
+When exactly one open retire can have left in that cycle, the model checks its
+log round against that cycle, its ``OUTCOME`` in every cycle, and the commit
+of the record beside it at its exact edge. A commit that may wait for a retire
+whose cycle is not fixed is compared without its exact cycle, and every other
+comparison stays on during the window. The model cannot demand a drop, because
+it does not see the cycle in which a retire leaves, so a retire that commits
+at its third edge without lowering ``cor_tready`` is caught only when the
+test fixes that cycle.
 
 A monitor bound into every block (``dv/tb/lsc_seam_monitor.sv``) measures
 target (b) across the boundary from seam events that the parity checker
@@ -511,8 +524,18 @@ Further link cases
        next round. Each retire may wait at most 2 cycles once it leaves the
        scheduler, so the merge must commit by the fourth edge after the HELLO
        and the split by the fourth edge after the merge, timed by a
-       non-Pauli conditional on each ID at the issue port. Both log entries
-       must carry the round of the HELLO.
+       non-Pauli conditional on each ID at the issue port. Because a final
+       record is accepted in every cycle in which a retire can wait, each
+       retire must commit at its third edge and lower ``cor_tready`` once, in
+       the cycle before that edge. Both log entries must carry the round of
+       the HELLO.
+   * - ``retire_alone_under_records``
+     - dut_a owns a merge without its split, so the HELLO of dut_b in phase
+       52 leaves one retire, while eight final records are accepted back to
+       back around it. The retire must lower ``cor_tready`` once and commit at
+       the next edge, and the reference model, which can tell the retire from
+       the drop alone, checks its log round and ``OUTCOME`` from the cycle in
+       which it left the scheduler.
 
 Coverage closing tests
 ======================

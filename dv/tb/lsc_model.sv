@@ -62,7 +62,7 @@ package lsc_model_pkg;
   localparam int RetireWindow = 24;
 
   // Cycles that a retire may wait for the commit unit after it leaves the
-  // scheduler, during which it may hold cor_tready low for one cycle
+  // scheduler, so it commits at most RetireWaitMax + 1 edges after it leaves
   // (interface, Cross-instance merges and Correction stream)
   localparam int RetireWaitMax = 2;
 
@@ -267,12 +267,17 @@ package lsc_model_pkg;
 
   // A retire that may commit from cycle first to cycle last. Its request, which
   // names the round of its log entry, falls between first and request_last.
+  // A cor_tready drop pins the request to cycle leave and the commit to last.
+  // A drop that more than one retire may have taken pins none of them.
   typedef struct {
     longint first;
     longint last;
     longint request_last;
     bit committed;
     bit drop_used;
+    bit maybe_dropped;
+    bit pinned;
+    longint leave;
     logic [3:0] outcome_before;
   } retire_window_t;
 
@@ -368,6 +373,8 @@ package lsc_model_pkg;
     int retire_ids[$];
     retire_window_t retire_windows[int];
     longint ready_drop_cycle;
+    longint ready_drops[$];
+    longint final_accept_cycle;
     int marked_left;
     bit rx_held_valid[NumLinks];
     logic [31:0] rx_held_data[NumLinks];
@@ -590,6 +597,8 @@ package lsc_model_pkg;
       retire_ids.delete();
       retire_windows.delete();
       ready_drop_cycle = -100;
+      ready_drops.delete();
+      final_accept_cycle = -100;
       marked_left = 0;
       hello_cycle = Never;
       for (int l = 0; l < NumLinks; l++) begin
@@ -1332,22 +1341,29 @@ package lsc_model_pkg;
     // Open the window in which a retired ID must commit. It leaves the
     // scheduler, which names the round of its log entry, once the retires
     // still open have committed, each after up to RetireWaitMax cycles of
-    // waiting, and a late head read may delay it further.
+    // waiting, and a late head read may delay it further. It commits at most
+    // RetireWaitMax + 1 edges after it leaves.
     function void open_retire(int id, int patch);
       int pending;
-      longint late;
+      longint late, request_last, last;
       if (retire_windows.exists(id) && !retire_windows[id].committed) return;
       pending = 1;
       foreach (retire_windows[other]) if (!retire_windows[other].committed) pending++;
       late = 0;
       for (int q = 0; q < NumPatches; q++)
       if (q != patch && queue_long_cycle[q] >= cycle - ArmWindow) late = ArmLateCycles;
+      request_last = cycle + pending * (2 + RetireWaitMax) + late;
+      last = cycle + RetireWindow + late;
+      if (last > request_last + RetireWaitMax + 1) last = request_last + RetireWaitMax + 1;
       retire_windows[id] = '{
           first: cycle,
-          last: cycle + RetireWindow + late,
-          request_last: cycle + pending * (2 + RetireWaitMax) + late,
+          last: last,
+          request_last: request_last,
           committed: 1'b0,
           drop_used: 1'b0,
+          maybe_dropped: 1'b0,
+          pinned: 1'b0,
+          leave: Never,
           outcome_before: {
             otab_unreliable[id], otab_outcome[id], otab_committed[id], otab_in_flight[id]
           }
@@ -1356,29 +1372,69 @@ package lsc_model_pkg;
             ));
     endfunction
 
-    // An operation that is complete may wait for a retire that commits first
+    // An operation that is complete may wait for a retire that commits first.
+    // A pinned retire takes only its own commit edge.
     function bit retire_busy();
       foreach (retire_windows[id])
-      if (retire_windows[id].first <= cycle
+      if (retire_windows[id].pinned ? retire_windows[id].last == cycle :
+              retire_windows[id].first <= cycle
             && retire_windows[id].request_last + RetireWaitMax + 1 >= cycle)
         return 1'b1;
       return 1'b0;
     endfunction
 
-    // A retire may take one cycle of cor_tready low while it waits
+    // cor_tready is low for one cycle after a cycle in which a retire waits
+    // and a final record is accepted. The retire then left the scheduler two
+    // cycles before the drop and commits at the edge after it. With one
+    // retire that can have left then, the drop pins its round and commit.
     function bit retire_ready_drop();
+      int candidates[$];
+      longint leave;
+      leave = cycle - 2;
       foreach (retire_windows[id])
-      if (!retire_windows[id].drop_used && retire_windows[id].first <= cycle
-            && retire_windows[id].last >= cycle) begin
-        retire_windows[id].drop_used = 1'b1;
-        return 1'b1;
+      if (!retire_windows[id].drop_used && !retire_windows[id].pinned
+            && retire_windows[id].first <= leave && retire_windows[id].request_last >= leave
+            && retire_windows[id].last > cycle)
+        candidates.push_back(id);
+      if (candidates.size() == 0) return 1'b0;
+      if (candidates.size() == 1 && !retire_windows[candidates[0]].maybe_dropped)
+        pin_retire(candidates[0], leave);
+      else if (candidates.size() == 1) retire_windows[candidates[0]].drop_used = 1'b1;
+      else begin
+        foreach (candidates[i]) retire_windows[candidates[i]].maybe_dropped = 1'b1;
+        note($sformatf(
+             "cor_tready drop in cycle %0d may belong to %0d retires", cycle, candidates.size()));
       end
-      return 1'b0;
+      return 1'b1;
     endfunction
 
+    function void pin_retire(int id, longint leave);
+      note($sformatf(
+           "ID %0d left the scheduler in cycle %0d and retires at the edge ending %0d",
+           id,
+           leave,
+           cycle + 1
+           ));
+      retire_windows[id].drop_used = 1'b1;
+      retire_windows[id].pinned = 1'b1;
+      retire_windows[id].leave = leave;
+      retire_windows[id].first = cycle;
+      retire_windows[id].last = cycle + 1;
+      retire_windows[id].request_last = leave;
+      foreach (log_q[i])
+      if (log_q[i].retire && log_q[i].id == id) begin
+        log_q[i].round_known = is_running_at(leave);
+        log_q[i].round = round_number(round_index_of(leave));
+        log_q[i].round_late = log_q[i].round;
+        log_q[i].commit_first = cycle + 1;
+        log_q[i].commit_last = cycle + 1;
+      end
+    endfunction
+
+    // A read in the cycle after the commit edge sees the retire
     function bit retire_open(int id);
       return retire_windows.exists(id) && retire_windows[id].first <= cycle &&
-          retire_windows[id].last + 2 >= cycle;
+          retire_windows[id].last >= cycle;
     endfunction
 
     // The pairing of a cross-instance split is gone once the split has been
@@ -1435,9 +1491,12 @@ package lsc_model_pkg;
         report($sformatf("ro_tready is %b outside reset", sample.ro_tready));
       if (sample.cor_tready !== 1'b1) begin
         if (ready_drop_cycle == cycle - 1) report("cor_tready is low in two cycles in a row");
+        else if (final_accept_cycle != cycle - 1)
+          report("cor_tready is low in a cycle that follows no accepted final record");
         else if (!retire_ready_drop())
           report("cor_tready is low outside reset with no retire waiting");
         ready_drop_cycle = cycle;
+        ready_drops.push_back(cycle);
       end
       if (sample.psel === 1'b1 && sample.penable === 1'b1 && sample.pready !== 1'b1)
         report("APB access took a wait state");
@@ -1543,7 +1602,22 @@ package lsc_model_pkg;
       end else if (a >= RegOutcome && a < RegOutcome + 12'h400) begin
         int id;
         id = int'((a - RegOutcome) >> 2);
-        if (retire_open(id)) begin
+        if (retire_windows.exists(
+                id
+            ) && retire_windows[id].pinned &&
+                (retire_windows[id].last >= cycle || !retire_windows[id].committed)) begin
+          logic [3:0] expected_bits;
+          expected_bits = retire_windows[id].last >= cycle ? retire_windows[id].outcome_before :
+              RetiredOutcome;
+          if (sample.prdata[3:0] !== expected_bits)
+            report($sformatf(
+                   "OUTCOME[%0d] read %08h, expected %01h in bits 3:0 around its retire in cycle %0d",
+                   id,
+                   sample.prdata,
+                   expected_bits,
+                   retire_windows[id].last
+                   ));
+        end else if (retire_open(id)) begin
           if ($isunknown(
                   sample.prdata[3:0]
               ) || (sample.prdata[3:0] != retire_windows[id].outcome_before &&
@@ -3205,6 +3279,7 @@ package lsc_model_pkg;
       ops[id].frame_x ^= record[10];
       ops[id].frame_z ^= record[11];
       if (record[8]) begin
+        final_accept_cycle = cycle;
         ops[id].final_in = 1'b1;
         ops[id].final_cycle = cycle;
         if (ops[id].closed) schedule_commit(id, cycle + 1, 1'b1);
@@ -3288,7 +3363,8 @@ package lsc_model_pkg;
       // window, and commits anywhere in the window
       if (retire) begin
         longint early, late;
-        early = round_index_of(retire_windows[id].first);
+        early = round_index_of(
+            retire_windows[id].pinned ? retire_windows[id].leave : retire_windows[id].first);
         late = round_index_of(retire_windows[id].request_last);
         entry.round_known = running && early >= 0;
         entry.round = round_number(early);
