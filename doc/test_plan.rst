@@ -504,6 +504,13 @@ Further link cases
        that the owner decodes its HELLO in phase 63. The owner's split of the
        broken merge is still decided at the next phase 0, so the owner merges
        in two rounds and splits in the third.
+   * - ``link_broken_merge_no_split``
+     - dut_a owns a merge of length 3 whose split is not pushed, and the
+       HELLO of dut_b breaks it in phase 52 of the round whose phase 0
+       captured its first merge round. The merge must commit as unreliable,
+       and the reference model predicts when. It is a known issue, because
+       the interface does not give the end of the active rounds in this case
+       and the model and the design take different rounds.
    * - ``link_parity_report_late``
      - The partner's report of the merge's parity round, then of the split
        round, arrives one cycle after the link timeout. The owner must settle

@@ -2356,6 +2356,43 @@ task automatic link_errors_both_links_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// Broken owner merge with no split queued
+//--------------------------------------------------------------------------
+
+// dut_a owns a merge of length 3 and has not pushed its split. dut_b resets
+// so that dut_a decodes its HELLO in phase 52 of the round whose phase 0
+// captured the first merge round, which breaks the started merge. No split
+// can request at the phase 0 that follows, and the merge must still commit
+// as unreliable once its active rounds have settled and its final record is
+// in. A non-Pauli conditional on the merge times the commit at the issue
+// port.
+task automatic link_broken_merge_no_split_test();
+  longint go, hello, merge_commit;
+  int go_round;
+  link_start();
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201, 1'b0);
+  push(0, instr_cond_gate(5, 1, 0, CondIf0, 3, 8'hA1));
+  push(0, instr_cond_gate(6, 1, 0, CondIf1, 3, 8'hA2));
+  wait_wire(0, KindGo, 0, cycle, 4, "GO of dut_a", go);
+  if (go < 0) return;
+  go_round = number_at(0, go);
+
+  // Merge round 1 is the round after next
+  hello = cycle_at(0, go_round + 1, 52);
+  link_note($sformatf("dut_a decodes the HELLO in cycle %0d, before merge round 1", hello));
+  reset_window(1, hello - 40, hello - 2);
+  expect_commit(0, 1, 1, 12, "broken merge with no split");
+  wait_cycles(8);
+  merge_commit = commit_before_issue(0, 8'hA1);
+  if (merge_commit < 0) merge_commit = commit_before_issue(0, 8'hA2);
+  link_note($sformatf("the broken merge committed at the edge ending cycle %0d", merge_commit));
+  expect_link_errors(0, 1, 1, "after the HELLO broke the merge");
+  clear_link_cause(0);
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
 // Dispatch
 `LSC_TEST("link_late_partner_round", link_late_partner_round_test();)
 `LSC_TEST("link_stale_ready", link_stale_ready_test();)
@@ -2387,3 +2424,4 @@ endtask
 `LSC_TEST("link_retire_frame", link_retire_frame_test();)
 `LSC_TEST("link_timeouts_one_cycle", link_timeouts_one_cycle_test();)
 `LSC_TEST("link_errors_both_links", link_errors_both_links_test();)
+`LSC_TEST("link_broken_merge_no_split", link_broken_merge_no_split_test();)
