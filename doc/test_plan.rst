@@ -368,8 +368,11 @@ set. It opens a window for a retire when its instruction heads its queue, or
 when the HELLO cancels its GO, and places the cycle in which it leaves from
 then to 4 cycles later for every retire then open. The retire must commit at
 most 3 edges after that cycle, and within the 24 cycles that the link
-protocol specification gives (Reset and HELLO). Every retired ID must commit
-exactly once, with outcome 0 and unreliable. In its window ``OUTCOME`` of that
+protocol specification gives (Reset and HELLO). A non-Pauli conditional that
+a retire decides must therefore be valid at the issue port by the cycle after
+the second edge from the end of that window, unless older beats hold the
+port. Every retired ID must commit exactly once, with outcome 0 and
+unreliable. In its window ``OUTCOME`` of that
 ID may show its old value or the retired one, ``LOG_STATUS`` may count its
 entry or not, and the log entry must carry the round of a cycle in which the
 retire may have left.

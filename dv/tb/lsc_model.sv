@@ -224,6 +224,7 @@ package lsc_model_pkg;
     bit decided;
     longint decide_cycle;
     bit decide_exact;
+    longint retire_last;
     longint record_cycle;
     int burst_index;
     bit taken;
@@ -2153,6 +2154,7 @@ package lsc_model_pkg;
       c.decided = 1'b0;
       c.decide_cycle = Never;
       c.decide_exact = 1'b1;
+      c.retire_last = -1;
       c.record_cycle = -1;
       c.burst_index = 0;
       c.taken = 1'b0;
@@ -3409,6 +3411,7 @@ package lsc_model_pkg;
         try_decide(s);
         if (conds[s].decided) begin
           conds[s].decide_exact = exact;
+          conds[s].retire_last  = retire ? retire_windows[id].last : -1;
           conds[s].record_cycle = op.final_cycle;
           if (!conds[s].pauli_kind && conds[s].taken) conds[s].burst_index = burst++;
         end
@@ -3546,6 +3549,22 @@ package lsc_model_pkg;
                    s
                )
                ));
+
+      // A retire commits by the end of its window, so a conditional that it
+      // decides is due by the cycle after edge 2 from there
+      if (!c.decide_exact && c.retire_last >= 0) begin
+        longint latest;
+        latest = (c.retire_last > c.arm_cycle ? c.retire_last : c.arm_cycle) + 2;
+        if (issue_idle_cycle >= latest + issue_slack(found))
+          report($sformatf(
+                 "issue of tag %0d valid in cycle %0d, due by cycle %0d because the retire that decides it commits by cycle %0d, the port was idle in cycle %0d",
+                 c.tag,
+                 valid_from,
+                 latest,
+                 c.retire_last,
+                 issue_idle_cycle
+                 ));
+      end
 
       // Edges from the final record or from arming, whichever is later
       if (!c.decide_exact) return;
