@@ -567,8 +567,10 @@ A HELLO decoded on a link cancels or breaks the pairings of that link as the
 link specification states. Both sides leave a broken pairing at the first
 phase 0 after the HELLO, unless the HELLO is decoded in that phase-0 cycle
 itself, in which case they leave at the next one. The partner's merge is
-decided as split for the next round. The owner's split raises a request then,
-in any merge or merged round, and needs a commit entry like a local split. If
+decided as split for the next round. The owner's broken merge raises a split
+request of its own then, whether or not a split instruction for it has been
+pushed, in any merge or merged round, and needs a commit entry like a local
+split. If
 it is granted, the merge's active rounds end with the round before the split.
 If no entry is free, the patch stays merged and the split requests again at
 every phase 0, and the merge's active rounds end no later than the round
