@@ -392,6 +392,7 @@ package lsc_model_pkg;
     longint phase0_cycle;
     int free_entries;
     bit context_taken[NumContexts];
+    int own_splits[int];
     int start_round;
     int session;
     longint round_index;
@@ -729,6 +730,7 @@ package lsc_model_pkg;
       if (running && phase >= 1 && phase <= 47 && sample.mask_tready === 1'b1)
         if (rounds.exists(round_index + 1)) rounds[round_index+1].mask_ready_cycles++;
       if (running && phase == deadline_active + 3) close_round();
+      free_own_splits();
       take_beats(sample);
       take_record(sample);
       take_round_sync(sample);
@@ -1439,13 +1441,13 @@ package lsc_model_pkg;
     endfunction
 
     // The pairing of a cross-instance split is gone once the split has been
-    // decided, or when a HELLO cancelled it or broke the partner's half. A
-    // broken owner's merge still splits with its own split.
+    // decided, or when a HELLO cancelled it or broke the partner's half. An
+    // owner's split that the broken merge did without it is gone too.
     function bit pairing_gone(int seq);
       pairing_t pairing;
       pairing = pairings[instrs[seq].link][instrs[seq].tag];
       if (pairing.role != instrs[seq].role || pairing.seq != instrs[seq].merge_seq) return 1'b1;
-      if (pairing.role == RoleOwner) return 1'b0;
+      if (pairing.role == RoleOwner) return pairing.step >= PairSplit;
       return pairing.broken || pairing.step >= PairSplit;
     endfunction
 
@@ -2472,11 +2474,16 @@ package lsc_model_pkg;
         foreach (candidates[i]) if (candidates[i] == seq) listed = 1'b1;
         if (!listed && requests(seq, k)) candidates.push_back(seq);
       end
+      add_own_splits(candidates);
       candidates.sort();
 
       // Grants
       foreach (candidates[i]) begin
         instr_t instr;
+        if (own_splits.exists(candidates[i])) begin
+          grant_own_split(own_splits[candidates[i]], n);
+          continue;
+        end
         instr = instrs[candidates[i]];
         if (instr.role != RoleLocal) begin
           grant_cross(instr, k);
@@ -2509,6 +2516,65 @@ package lsc_model_pkg;
       end
 
       plan_round(n);
+    endfunction
+
+    // A broken owner merge with no split instruction requesting raises its own
+    // split request, ordered by the merge's push
+    function void add_own_splits(ref int candidates[$]);
+      own_splits.delete();
+      for (int l = 0; l < NumLinks; l++)
+      for (int t = 0; t < NumLinkTags; t++) begin
+        bit split_requests;
+        if (pairings[l][t].role != RoleOwner || pairings[l][t].step != PairStarted) continue;
+        if (!pairings[l][t].broken || hello_now(l)) continue;
+        split_requests = 1'b0;
+        foreach (candidates[i])
+        if (instrs[candidates[i]].opcode == OpSplit && instrs[candidates[i]].role == RoleOwner
+              && instrs[candidates[i]].link == l && instrs[candidates[i]].tag == t)
+          split_requests = 1'b1;
+        if (split_requests) continue;
+        own_splits[pairings[l][t].seq] = l * NumLinkTags + t;
+        candidates.push_back(pairings[l][t].seq);
+      end
+    endfunction
+
+    // The split's commit entry carries no ID. It is held until the split
+    // round has closed and settled, and then freed without a commit.
+    function void grant_own_split(int pair, longint n);
+      instr_t instr;
+      int l, t;
+      l = pair / NumLinkTags;
+      t = pair % NumLinkTags;
+      if (free_entries <= 0) begin
+        trace($sformatf("split request of broken owner merge of tag %0d waits", t));
+        return;
+      end
+      free_entries--;
+      instr = '{default: 0};
+      instr.seq = -1;
+      instr.role = RoleOwner;
+      instr.link = l;
+      instr.tag = t;
+      instr.patch_a = pairings[l][t].patch;
+      instr.target = instr.patch_a;
+      instr.id = own_split_key(l, t);
+      split_broken_owner(instr, n);
+    endfunction
+
+    // Negative keys keep these entries out of the ID space
+    function int own_split_key(int l, int t);
+      return -2 - (l * NumLinkTags + t);
+    endfunction
+
+    // Free the entries of own splits that have closed
+    function void free_own_splits();
+      int keys[$];
+      foreach (ops[id]) if (id < 0 && ops[id].closed) keys.push_back(id);
+      foreach (keys[i]) begin
+        trace($sformatf("commit entry of an own split freed in round %0d", round_number(round_index)
+              ));
+        ops.delete(keys[i]);
+      end
     endfunction
 
     // Promised starts and splits of cross-instance merges
@@ -2701,8 +2767,9 @@ package lsc_model_pkg;
       new_op(instr, KindSplit, k + 2, k + 2);
     endfunction
 
-    // A broken owner's merge splits in the next round without SPLIT-GO, and
-    // its active rounds end with the last merge round that ran
+    // A broken owner's merge splits in the next round without SPLIT-GO, with
+    // or without its split instruction, and its active rounds end with the
+    // last merge round that ran
     function void split_broken_owner(instr_t instr, longint n);
       int l, t, p, c, run, merge_id;
       l   = instr.link;
@@ -2724,8 +2791,10 @@ package lsc_model_pkg;
       patches[p].split_at = Never;
       contexts[c].merge_open = 1'b0;
       end_context(c, n);
-      void'(patch_queue[p].pop_front());
-      retired.push_back(instr.seq);
+      if (instr.seq >= 0) begin
+        void'(patch_queue[p].pop_front());
+        retired.push_back(instr.seq);
+      end
       instr.ctx = c;
       new_op(instr, KindSplit, n, n);
       trace($sformatf(
