@@ -5,26 +5,56 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := all
 MAKEFLAGS += --no-print-directory
 
-# Design and testbench
-TOP := lsc_top
+# Blocks. Every check below runs once for each block, and BLOCK names one
+# block to run alone. The decoder joins coverage, the proofs and the mutant
+# runs once its own tests pass.
+BLOCKS := ctl dec
+COVERAGE_BLOCKS := ctl
+FORMAL_BLOCKS := ctl
+MUTANT_BLOCKS := ctl
+BLOCK ?= ctl
 RESET_PORT := rst_n
+
+ifeq ($(BLOCK),dec)
+# Decoder design and testbench
+TOP := lsc_dec_top
+RTL_LIST := rtl/lsc_dec.f
+# Simulation models of the SRAM macros, read by lint and simulation only
+MODEL_LISTS := rtl/lsc_dec_sram_models.f
+CHECKER_LIST := rtl/lsc_dec_checkers.f
+TB_LIST := dv/lsc_dec_tb.f
+TB_TOP := lsc_dec_tb
+TB_C_SOURCES :=
+TB_DEFINES :=
+TEST_LIST := dv/dec/tests/tests.list
+KNOWN_ISSUES := dv/dec/tests/known_issues.list
+VERILATOR_WAIVERS := rtl/lint/lsc_dec.vlt
+SLANG_WAIVERS := rtl/lint/slang_dec.f
+BLOCK_BUILD := /dec
+else ifeq ($(BLOCK),ctl)
+# Controller design and testbench
+TOP := lsc_top
 RTL_LIST := rtl/lsc.f
+MODEL_LISTS :=
 CHECKER_LIST := rtl/checkers.f
 TB_LIST := dv/tb.f
 TB_TOP := tb
-SIM_LISTS = $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST)
 # The register header check reads sw/lsc_regs.h through this C file
 TB_C_SOURCES := dv/tests/regs_header.c
 TB_DEFINES := +define+REGS_HEADER_C
 TEST_LIST := dv/tests/tests.list
 KNOWN_ISSUES := dv/tests/known_issues.list
-
-# Lint waivers
 VERILATOR_WAIVERS := rtl/lint/lsc.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
+BLOCK_BUILD :=
+else
+$(error BLOCK must be one of $(BLOCKS))
+endif
+LINT_LISTS = $(MODEL_LISTS) $(RTL_LIST)
+SIM_LISTS = $(MODEL_LISTS) $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST)
 
 # Build settings
-BUILD := build
+BUILD := build$(BLOCK_BUILD)
 ifndef JOBS
 JOBS := $(shell nproc)
 endif
@@ -84,9 +114,45 @@ need = for tool in $(1); do \
 
 all: lint elab test
 
-# Lint
+# Run one check for each block, every block even after one has failed. A
+# BLOCK given on the command line runs that block alone.
+pick_blocks = $(if $(filter command line,$(origin BLOCK)),$(BLOCK),$(1))
+define for_blocks
+	@status=0; failed=""; \
+	for block in $(2); do \
+		echo "$(1): block $$block"; \
+		$(MAKE) BLOCK=$$block block-$(1) || { status=1; failed="$$failed $$block"; }; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "$(1): FAILED for$$failed"; fi; \
+	exit $$status
+endef
+
+.PHONY: block-lint block-elab block-test block-coverage block-mutants block-formal block-synth
 
 lint:
+	$(call for_blocks,lint,$(call pick_blocks,$(BLOCKS)))
+
+elab:
+	$(call for_blocks,elab,$(call pick_blocks,$(BLOCKS)))
+
+test:
+	$(call for_blocks,test,$(call pick_blocks,$(BLOCKS)))
+
+coverage:
+	$(call for_blocks,coverage,$(call pick_blocks,$(COVERAGE_BLOCKS)))
+
+formal:
+	$(call for_blocks,formal,$(call pick_blocks,$(FORMAL_BLOCKS)))
+
+mutants:
+	$(call for_blocks,mutants,$(call pick_blocks,$(MUTANT_BLOCKS)))
+
+synth:
+	$(call for_blocks,synth,$(call pick_blocks,$(BLOCKS)))
+
+# Lint
+
+block-lint:
 	@$(call need,verilator slang)
 	@awk 'FNR == 1 { previous = "" } \
 		/^[[:space:]]*(lint_off|-W)/ && !/\/\// && previous !~ /^[[:space:]]*\/\// { \
@@ -95,16 +161,16 @@ lint:
 		END { exit bad }' $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	@status=0; \
 	echo "lint: Verilator -Wall on $(RTL_LIST), top $(TOP)"; \
-	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) -f $(RTL_LIST) \
+	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) $(addprefix -f ,$(LINT_LISTS)) \
 		|| status=1; \
 	echo "lint: slang on $(RTL_LIST), top $(TOP)"; \
-	slang --top $(TOP) -Wextra -Werror -f $(SLANG_WAIVERS) -f $(RTL_LIST) || status=1; \
+	slang --top $(TOP) -Wextra -Werror -f $(SLANG_WAIVERS) $(addprefix -f ,$(LINT_LISTS)) || status=1; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: clean"
 
 # Structural check
 
-elab:
+block-elab:
 	@$(call need,$(ELAB_TOOL))
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: checking $(TOP) for latches, loops, undriven and multiply driven nets"
@@ -116,7 +182,7 @@ elab:
 
 # Run every test in both simulators, then count. A run that leaves no result
 # counts as failed, so an interrupted run can never pass.
-test: test-inputs
+block-test: test-inputs
 	@rm -rf $(BUILD)/sim/runs $(VERILATOR_DIR)/runs
 	@echo "test: $(words $(TEST_RUNS)) tests in the simulator and in Verilator$(if \
 		$(findstring jobserver,$(MAKEFLAGS)),,, $(JOBS) at a time)"
@@ -268,7 +334,7 @@ format-check:
 
 # Synthesis
 
-synth:
+block-synth:
 	@$(call need,$(SYNTH_TOOL))
 	@mkdir -p $(BUILD)/synth
 	@echo "synth: $(TOP) at the slow corner, constraints $(SDC)"
@@ -292,7 +358,7 @@ MUTANT_RUN = $(call sim_run,{seed}) +test={test} +seed={seed}
 .PHONY: mutants mutant-proofs
 
 # Set MUTANT_IDS to a comma-separated list of ids to run only those rows.
-mutants:
+block-mutants:
 	@$(call need,$(SIM_TOOL) python3)
 	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled dv/mutants/enabled_units \
 		--tests $(TEST_LIST) --build $(BUILD)/mutants --jobs $(JOBS) \
@@ -317,7 +383,7 @@ VERILATOR_RESULTS := $(patsubst %,$(VERILATOR_DIR)/runs/%.result,$(TEST_RUNS))
 # Merge the coverage of every Verilator run that passed and check the totals
 # against the target. The runs of make test are reused when they are newer
 # than the testbench build, and the missing ones run first.
-coverage: test-inputs
+block-coverage: test-inputs
 	@$(call need,verilator_coverage)
 	@echo "coverage: $(words $(TEST_RUNS)) tests in Verilator with coverage counters"
 	@mkdir -p $(COVERAGE_BUILD)
@@ -348,7 +414,7 @@ model:
 # and reach their cover points. FORMAL_JOBS sets how many tasks run at once.
 FORMAL_JOBS ?= 2
 
-formal:
+block-formal:
 	@$(call need,sby yosys yosys-abc bitwuzla)
 	@FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) formal/sby/run.sh
 
@@ -385,7 +451,7 @@ GATE_RESET_TB := syn/gate/lsc_gate_reset_tb.sv
 # simulate the routed and the synthesized netlist. Every check runs even after
 # another one fails.
 pnr:
-	@$(MAKE) synth
+	@$(MAKE) block-synth
 	@$(MAKE) pnr-layout
 	@status=0; \
 	for check in pnr-check equiv gate-test gate-reset; do \
