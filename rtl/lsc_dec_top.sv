@@ -46,7 +46,7 @@ module lsc_dec_top
   lsc_dec_gword_if gword ();
   lsc_dec_gvert_if gvert ();
   lsc_dec_optab_if #(.Ports(NumCtx)) optab_ingest ();
-  lsc_dec_optab_if #(.Ports(1)) optab_commit ();
+  lsc_dec_optab_if #(.Ports(NumCtx)) optab_commit ();
   lsc_dec_lwr_if lwr ();
   lsc_dec_lrd_if lrd_grow ();
   lsc_dec_lrd_if lrd_peel ();
