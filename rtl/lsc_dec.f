@@ -9,6 +9,7 @@ rtl/lsc_dec_lrd_if.sv
 rtl/lsc_dec_win_if.sv
 rtl/lsc_dec_corr_if.sv
 rtl/lsc_dec_event_if.sv
+rtl/lsc_dec_fifo.sv
 rtl/lsc_dec_regs.sv
 rtl/lsc_dec_graph.sv
 rtl/lsc_dec_ingest.sv
