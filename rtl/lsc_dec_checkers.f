@@ -1,0 +1,1 @@
+rtl/checkers/lsc_dec_commit_checker.sv
