@@ -10,6 +10,8 @@ rtl/lsc_dec_win_if.sv
 rtl/lsc_dec_corr_if.sv
 rtl/lsc_dec_event_if.sv
 rtl/lsc_dec_fifo.sv
+rtl/lsc_dec_ram_1r1w.sv
+rtl/lsc_dec_ram_1p.sv
 rtl/lsc_dec_regs.sv
 rtl/lsc_dec_graph.sv
 rtl/lsc_dec_ingest.sv
