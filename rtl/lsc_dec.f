@@ -13,6 +13,7 @@ rtl/lsc_dec_fifo.sv
 rtl/lsc_dec_ram_1r1w.sv
 rtl/lsc_dec_ram_1p.sv
 rtl/lsc_dec_regs.sv
+rtl/lsc_dec_graph_check.sv
 rtl/lsc_dec_graph.sv
 rtl/lsc_dec_ingest.sv
 rtl/lsc_dec_layers.sv
