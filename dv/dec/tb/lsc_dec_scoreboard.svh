@@ -1,0 +1,379 @@
+// Output scoreboard
+
+// Predicted beats in order, and the beats taken but not yet compared
+logic [31:0] expected_records[$];
+logic [31:0] expected_frames[$];
+logic [31:0] taken_records[$];
+longint taken_record_cycles[$];
+logic [31:0] taken_frames[$];
+longint taken_frame_cycles[$];
+
+int records_compared;
+int frames_compared;
+int record_mismatches;
+int frame_mismatches;
+int records_dropped_by_reset;
+int frames_dropped_by_reset;
+bit scoreboard_off;
+
+// Latency of each compared record, from the cycle that the test hands in
+longint record_deadline[$];
+longint worst_record_slack;
+int late_records;
+bit latency_checked;
+
+// Target figures measured by the test, printed at the end
+string target_lines[$];
+
+function automatic string record_text(logic [31:0] record);
+  return $sformatf("op %0d session %0d flip %0d (raw %08h)", record[7:0], record[23:16], record[9],
+                   record);
+endfunction
+
+function automatic string frame_text(logic [31:0] beat);
+  return $sformatf("round %0d flips %04h (raw %08h)", beat[15:0], beat[31:16], beat);
+endfunction
+
+// Compare what has been both taken and predicted
+task automatic scoreboard_compare();
+  while (taken_records.size() > 0 && expected_records.size() > 0) begin
+    logic [31:0] seen;
+    logic [31:0] wanted;
+    longint when;
+    seen   = taken_records.pop_front();
+    when   = taken_record_cycles.pop_front();
+    wanted = expected_records.pop_front();
+    records_compared++;
+    if (seen !== wanted) begin
+      record_mismatches++;
+      fail($sformatf(
+           "record %0d: seen %s, expected %s",
+           records_compared,
+           record_text(
+               seen
+           ),
+           record_text(
+               wanted
+           )
+           ));
+    end
+    if (latency_checked && record_deadline.size() > 0) begin
+      longint deadline;
+      deadline = record_deadline.pop_front();
+      if (deadline - when < worst_record_slack) worst_record_slack = deadline - when;
+      if (when > deadline) late_records++;
+    end
+  end
+  while (taken_frames.size() > 0 && expected_frames.size() > 0) begin
+    logic [31:0] seen;
+    logic [31:0] wanted;
+    seen = taken_frames.pop_front();
+    void'(taken_frame_cycles.pop_front());
+    wanted = expected_frames.pop_front();
+    frames_compared++;
+    if (seen !== wanted) begin
+      frame_mismatches++;
+      fail($sformatf(
+           "frame beat %0d: seen %s, expected %s",
+           frames_compared,
+           frame_text(
+               seen
+           ),
+           frame_text(
+               wanted
+           )
+           ));
+    end
+  end
+endtask
+
+// Move taken beats over from the sinks, half a cycle after they were taken
+always @(negedge clk) begin
+  logic [31:0] data;
+  longint when;
+  while (rec_sink.pop(
+      data, when
+  )) begin
+    taken_records.push_back(data);
+    taken_record_cycles.push_back(when);
+  end
+  while (frm_sink.pop(
+      data, when
+  )) begin
+    taken_frames.push_back(data);
+    taken_frame_cycles.push_back(when);
+  end
+  if (!scoreboard_off) scoreboard_compare();
+end
+
+// A reset drops every prediction that the decoder had not sent
+task automatic scoreboard_reset();
+  scoreboard_compare();
+  if (taken_records.size() > 0 || taken_frames.size() > 0)
+    fail($sformatf(
+         "%0d records and %0d frame beats were sent that the model did not predict",
+         taken_records.size(),
+         taken_frames.size()
+         ));
+  records_dropped_by_reset += expected_records.size();
+  frames_dropped_by_reset += expected_frames.size();
+  expected_records.delete();
+  expected_frames.delete();
+  taken_records.delete();
+  taken_record_cycles.delete();
+  taken_frames.delete();
+  taken_frame_cycles.delete();
+  record_deadline.delete();
+endtask
+
+// Wait until every predicted beat has been taken, or the cycle limit passes
+task automatic drain_outputs(input int limit_cycles = 20000);
+  int waited;
+  waited = 0;
+  while ((expected_records.size() > taken_records.size()
+          || expected_frames.size() > taken_frames.size()) && waited < limit_cycles) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (4) @(posedge clk);
+  scoreboard_compare();
+  if (expected_records.size() > 0 || expected_frames.size() > 0)
+    fail($sformatf(
+         "after %0d cycles, %0d records and %0d frame beats predicted are still missing",
+         waited,
+         expected_records.size(),
+         expected_frames.size()
+         ));
+endtask
+
+task automatic scoreboard_final();
+  scoreboard_compare();
+  if (taken_records.size() > 0)
+    fail($sformatf(
+         "%0d records were sent beyond the %0d predicted, first %s",
+         taken_records.size(),
+         records_compared,
+         record_text(
+             taken_records[0]
+         )
+         ));
+  if (taken_frames.size() > 0)
+    fail($sformatf(
+         "%0d frame beats were sent beyond the %0d predicted, first %s",
+         taken_frames.size(),
+         frames_compared,
+         frame_text(
+             taken_frames[0]
+         )
+         ));
+  if (expected_records.size() > 0)
+    fail($sformatf(
+         "%0d predicted records were never sent, first %s",
+         expected_records.size(),
+         record_text(
+             expected_records[0]
+         )
+         ));
+  if (expected_frames.size() > 0)
+    fail($sformatf(
+         "%0d predicted frame beats were never sent, first %s",
+         expected_frames.size(),
+         frame_text(
+             expected_frames[0]
+         )
+         ));
+  $display("%s: %0d records and %0d frame beats compared, %0d and %0d mismatched", test_name,
+           records_compared, frames_compared, record_mismatches, frame_mismatches);
+  if (records_dropped_by_reset > 0 || frames_dropped_by_reset > 0)
+    $display(
+        "%s: %0d records and %0d frame beats predicted were dropped by a reset",
+        test_name,
+        records_dropped_by_reset,
+        frames_dropped_by_reset
+    );
+endtask
+
+task automatic report_targets();
+  foreach (target_lines[index]) $display("%s", target_lines[index]);
+endtask
+
+// Reference model, fed from the ports
+lsc_dec_model model;
+
+task automatic pull_predictions();
+  record_t record;
+  frame_beat_t beat;
+  while (model.next_record(record)) expected_records.push_back(record);
+  while (model.next_frame(beat)) expected_frames.push_back(beat);
+endtask
+
+// Mask frames as the monitor takes them. After a reset the monitor skips
+// beats up to and including the first one with mask_last.
+beat_t mask_beats[$];
+bit mask_waiting_last;
+int mask_frames_seen;
+
+// Event frames as the event input delimits them
+beat_t event_beats[$];
+int event_frames_seen;
+bit flush_deferred;
+longint event_header_cycle[$];
+round_t event_header_round[$];
+
+// Register shadows for the model
+logic [31:0] shadow_ctrl;
+logic [31:0] shadow_graph_addr;
+logic [31:0] shadow_graph_data0;
+logic [31:0] shadow_graph_data1;
+logic [31:0] shadow_op_addr;
+logic [31:0] shadow_irq_enable;
+int model_disagreements;
+
+function automatic logic [31:0] strobe_merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+  logic [31:0] merged;
+  merged = old;
+  for (int lane = 0; lane < 4; lane++) if (strb[lane]) merged[8*lane+:8] = data[8*lane+:8];
+  return merged;
+endfunction
+
+task automatic model_reset();
+  model.reset();
+  scoreboard_reset();
+  mask_beats.delete();
+  mask_waiting_last = 1'b1;
+  event_beats.delete();
+  flush_deferred = 1'b0;
+  shadow_ctrl = 32'h0000_0404;
+  shadow_graph_addr = 0;
+  shadow_graph_data0 = 0;
+  shadow_graph_data1 = 0;
+  shadow_op_addr = 0;
+  shadow_irq_enable = 0;
+endtask
+
+// Writes that the model needs, in the order that they complete
+task automatic model_apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, bit err);
+  logic [31:0] merged;
+  case (addr)
+    AddrCtrl: begin
+      bit refused;
+      merged  = strobe_merge(shadow_ctrl, data, strb);
+      refused = model.ctrl_write(32'(merged[4:0]), 32'(merged[12:8]));
+      if (refused != err) begin
+        model_disagreements++;
+        fail($sformatf("CTRL write %08h: pslverr %0d, the model expected %0d", merged, err, refused
+             ));
+      end
+      if (!err) begin
+        shadow_ctrl = merged & 32'h0000_1F1F;
+        if (merged[16]) begin
+          if (event_beats.size() > 0) flush_deferred = 1'b1;
+          else begin
+            model.flush();
+            pull_predictions();
+          end
+        end
+      end
+    end
+    AddrIrqStatus: if (!err) model.clear_causes(cause_vec_t'(strobe_merge(0, data, strb)));
+    AddrIrqEnable: if (!err) shadow_irq_enable = strobe_merge(shadow_irq_enable, data, strb);
+    AddrGraphAddr: if (!err) shadow_graph_addr = strobe_merge(shadow_graph_addr, data, strb);
+    AddrGraphData0: if (!err) shadow_graph_data0 = strobe_merge(shadow_graph_data0, data, strb);
+    AddrGraphData1: if (!err) shadow_graph_data1 = strobe_merge(shadow_graph_data1, data, strb);
+    AddrGraphData2: begin
+      bit refused;
+      graph_entry_t entry;
+      merged  = strobe_merge(0, data, strb);
+      entry   = graph_entry(shadow_graph_data0, shadow_graph_data1, merged);
+      refused = model.graph_write(shadow_graph_addr[10], shadow_graph_addr[9:0], entry);
+      if (refused != err) begin
+        model_disagreements++;
+        fail($sformatf(
+             "GRAPH_DATA2 write to bank %0d slot %0d: pslverr %0d, the model expected %0d",
+             shadow_graph_addr[10],
+             shadow_graph_addr[9:0],
+             err,
+             refused
+             ));
+      end
+      if (!err) shadow_graph_addr[9:0] = shadow_graph_addr[9:0] + 10'd1;
+    end
+    AddrGraphSwap: begin
+      merged = strobe_merge(0, data, strb);
+      if (!err) model.graph_swap(merged[16], merged[15:0]);
+    end
+    AddrOpAddr: if (!err) shadow_op_addr = strobe_merge(shadow_op_addr, data, strb) & 32'hFF;
+    AddrOpData: begin
+      merged = strobe_merge(0, data, strb);
+      if (!err) begin
+        model.op_write(shadow_op_addr[7:0], merged[4:0], merged[8]);
+        shadow_op_addr = (shadow_op_addr + 1) & 32'hFF;
+      end
+    end
+    default: ;
+  endcase
+endtask
+
+// Feed the model from the stream ports
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && model != null) begin
+    if (mask_valid === 1'b1) begin
+      if (mask_waiting_last) begin
+        if (mask_last === 1'b1) mask_waiting_last = 1'b0;
+      end else begin
+        mask_beats.push_back(mask_data);
+        if (mask_last === 1'b1) begin
+          mask_frame_t frame;
+          frame.round = mask_beats[0][15:0];
+          frame.mask  = '0;
+          for (int word = 0; word < NumWords && word + 1 < mask_beats.size(); word++)
+          frame.mask[WordBits*word+:WordBits] = mask_beats[word+1];
+          frame.beats = mask_beats.size();
+          model.mask_frame(frame);
+          mask_frames_seen++;
+          mask_beats.delete();
+          pull_predictions();
+        end
+      end
+    end
+    if (ev_tvalid === 1'b1 && ev_tready === 1'b1) begin
+      if (event_beats.size() == 0) begin
+        event_header_cycle.push_back(cycle);
+        event_header_round.push_back(ev_tdata[15:0]);
+      end
+      event_beats.push_back(ev_tdata);
+      if (ev_tlast === 1'b1 || event_beats.size() == EventFrameBeats) begin
+        model.event_frame(event_frame_decode(event_beats, ev_tlast === 1'b1));
+        event_frames_seen++;
+        event_beats.delete();
+        if (flush_deferred) begin
+          model.flush();
+          flush_deferred = 1'b0;
+        end
+        pull_predictions();
+      end
+    end
+  end
+end
+
+// Compare the counters and causes with the model
+task automatic check_counters();
+  logic [31:0] data;
+  for (int index = 0; index < NumCounters; index++) begin
+    reg_read(AddrCounterBase + 12'(4 * index), data);
+    if (data !== model.counters[index])
+      fail($sformatf(
+           "%s reads %0d, the model counts %0d", counter_name(index), data, model.counters[index]));
+  end
+  reg_read(AddrIrqStatus, data);
+  if (data[NumCauses-1:0] !== model.causes)
+    fail($sformatf("IRQ_STATUS reads %02h, the model has %02h", data, model.causes));
+  @(negedge clk);
+  if (irq !== |(model.causes & shadow_irq_enable[NumCauses-1:0]))
+    fail($sformatf(
+         "irq is %b with causes %02h and IRQ_ENABLE %02h",
+         irq,
+         model.causes,
+         shadow_irq_enable[NumCauses-1:0]
+         ));
+endtask
