@@ -1,0 +1,189 @@
+// Mask monitor and kept mask frames
+
+module lsc_dec_ingest_mask
+  import lsc_dec_pkg::*;
+#(
+    parameter int unsigned Slots = 8,
+    localparam int unsigned SlotIdxW = $clog2(Slots)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Observed mask stream
+    input logic                mask_valid,
+    input logic [WordBits-1:0] mask_data,
+    input logic                mask_last,
+
+    // Pairing with a completed event frame
+    input  logic                  pair_valid,
+    input  round_t                pair_round,
+    output logic                  pair_found,
+    output logic   [SlotIdxW-1:0] pair_slot,
+
+    // Slot read by the layer pipeline, freed once its last word is read
+    input  logic                     done_valid,
+    input  logic      [SlotIdxW-1:0] done_slot,
+    input  logic                     rd_en,
+    input  logic      [SlotIdxW-1:0] rd_slot,
+    input  word_idx_t                rd_word,
+    output word_t                    rd_data,
+
+    output logic              drop,
+    output logic [MaskKeep:0] kept_count
+);
+
+  localparam int unsigned BeatW = $clog2(MaskFrameBeats + 1);
+  localparam int unsigned RamDepth = Slots * NumWords;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+
+  typedef enum logic [1:0] {
+    MaskSkip,
+    MaskHeader,
+    MaskBody
+  } mask_state_e;
+
+  mask_state_e                state_q;
+  logic        [   BeatW-1:0] beat_q;
+  logic                       long_q;
+  logic        [SlotIdxW-1:0] fill_slot_q;
+  logic        [SlotIdxW-1:0] free_slot;
+  round_t                     fill_round_q;
+  logic        [   Slots-1:0] kept_q;
+  logic        [   Slots-1:0] busy_q;
+  round_t                     round_q      [Slots];
+  logic        [   Slots-1:0] release_hit;
+  logic        [   Slots-1:0] match;
+  round_t                     age          [Slots];
+  logic                       frame_end;
+  logic                       frame_good;
+  logic                       ram_we;
+  logic        [RamAddrW-1:0] ram_wr_addr;
+  logic        [RamAddrW-1:0] ram_rd_addr;
+
+  // Pick the lowest slot neither kept nor waiting to be read
+  always_comb begin
+    free_slot = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (!kept_q[slot] && !busy_q[slot]) begin
+        free_slot = SlotIdxW'(slot);
+      end
+    end
+  end
+
+  // Count the kept frames
+  always_comb begin
+    kept_count = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      kept_count = kept_count + (MaskKeep + 1)'(kept_q[slot]);
+    end
+  end
+
+  // Receive mask frames
+  assign frame_end = mask_valid && mask_last && state_q != MaskSkip;
+  assign frame_good = frame_end && state_q == MaskBody && !long_q
+      && beat_q == BeatW'(MaskFrameBeats - 1);
+  assign ram_we = mask_valid && state_q == MaskBody && !long_q;
+  assign ram_wr_addr = {fill_slot_q, word_idx_t'(beat_q - BeatW'(1))};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= MaskSkip;
+      beat_q  <= '0;
+      long_q  <= 1'b0;
+    end else if (mask_valid) begin
+      case (state_q)
+        MaskSkip: begin
+          if (mask_last) begin
+            state_q <= MaskHeader;
+          end
+        end
+        MaskHeader: begin
+          if (!mask_last) begin
+            state_q <= MaskBody;
+            beat_q  <= BeatW'(1);
+            long_q  <= 1'b0;
+          end
+        end
+        default: begin
+          if (mask_last) begin
+            state_q <= MaskHeader;
+          end else if (beat_q == BeatW'(MaskFrameBeats - 1)) begin
+            long_q <= 1'b1;
+          end else begin
+            beat_q <= beat_q + BeatW'(1);
+          end
+        end
+      endcase
+    end
+  end
+
+  // Take the slot and round at the header
+  always_ff @(posedge clk) begin
+    if (mask_valid && state_q == MaskHeader) begin
+      fill_slot_q  <= free_slot;
+      fill_round_q <= mask_data[RoundW-1:0];
+    end
+  end
+
+  assign drop = frame_end && (!frame_good || kept_count == (MaskKeep + 1)'(MaskKeep));
+
+  // Pair an event frame with the kept frame of its round
+  always_comb begin
+    pair_found = 1'b0;
+    pair_slot  = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      age[slot] = pair_round - round_q[slot];
+      match[slot] = kept_q[slot] && round_q[slot] == pair_round;
+      release_hit[slot] = pair_valid && kept_q[slot] && !age[slot][RoundW-1];
+      if (match[slot]) begin
+        pair_found = 1'b1;
+        pair_slot  = SlotIdxW'(slot);
+      end
+    end
+  end
+
+  // Keep, release and protect slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_q <= '0;
+      busy_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (release_hit[slot]) begin
+          kept_q[slot] <= 1'b0;
+        end else if (frame_good && !drop && fill_slot_q == SlotIdxW'(slot)) begin
+          kept_q[slot] <= 1'b1;
+        end
+        if (pair_valid && pair_found && pair_slot == SlotIdxW'(slot)) begin
+          busy_q[slot] <= 1'b1;
+        end else if (done_valid && done_slot == SlotIdxW'(slot)) begin
+          busy_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_good && !drop) begin
+      round_q[fill_slot_q] <= fill_round_q;
+    end
+  end
+
+  // Mask words of every slot
+  assign ram_rd_addr = {rd_slot, rd_word};
+
+  lsc_dec_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width(WordBits)
+  ) u_words (
+      .clk    (clk),
+      .wr_en  (ram_we),
+      .wr_addr(ram_wr_addr),
+      .wr_data(mask_data),
+      .wr_mask('1),
+      .rd_en  (rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(rd_data)
+  );
+
+endmodule
