@@ -15,6 +15,7 @@ rtl/lsc_dec_ram_1p.sv
 rtl/lsc_dec_regs.sv
 rtl/lsc_dec_graph_check.sv
 rtl/lsc_dec_graph.sv
+rtl/lsc_dec_ingest_mask.sv
 rtl/lsc_dec_ingest.sv
 rtl/lsc_dec_layers.sv
 rtl/lsc_dec_engine.sv
