@@ -1,0 +1,586 @@
+// Window load and union-find growth
+
+module lsc_dec_grow
+  import lsc_dec_pkg::*;
+  import lsc_dec_engine_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          start,
+    input  logic                          clean,
+    input  layer_t                        base,
+    input  win_count_t                    layers,
+    input  logic           [NumSlots-1:0] carry,
+    output logic                          done,
+    output logic                          overflow,
+    output logic                          clean_done,
+    output cluster_count_t                clusters,
+
+    lsc_dec_lrd_if.client    rows,
+    lsc_dec_fetch_if.client  fetch,
+    lsc_dec_vstate_if.client vstate,
+    lsc_dec_ctab_if.client   ctab
+);
+
+  typedef enum logic [4:0] {
+    StIdle,
+    StLoadMeta,
+    StLoadWord,
+    StLoadRow,
+    StLoadBits,
+    StSnapStart,
+    StSnapNext,
+    StSnapReturn,
+    StWalkRead,
+    StWalkVertex,
+    StWalkGrow,
+    StWalkRequest,
+    StWalkFetch,
+    StEdge,
+    StFind,
+    StFindWait,
+    StBoundary,
+    StJoin,
+    StUnion,
+    StUnionChild,
+    StFinish,
+    StHold,
+    StClean
+  } state_e;
+
+  typedef enum logic [1:0] {
+    ActSnap,
+    ActBoundary,
+    ActJoin,
+    ActUnion
+  } action_e;
+
+  state_e                          state_q;
+  action_e                         action_q;
+  offset_t                         offset_q;
+  logic           [  NumWords-1:0] words_q;
+  word_idx_t                       word_q;
+  word_t                           bits_q;
+  member_count_t                   count_q;
+  member_count_t                   pos_q;
+  member_count_t                   walk_end_q;
+  cluster_count_t                  clusters_q;
+  cluster_count_t                  id_q;
+  logic                            any_grow_q;
+  logic           [MaxDefects-1:0] grow_q;
+  step_count_t                     steps_q;
+  logic                            overflow_q;
+  vertex_t                         vertex_q;
+  edge_t                           edge_q;
+  logic                            bnd_seen_q;
+  cluster_t                        find_addr_q;
+  logic                            find_second_q;
+  cluster_t                        root_a_q;
+  cluster_entry_t                  entry_a_q;
+  cluster_t                        root_b_q;
+  cluster_entry_t                  entry_b_q;
+  cluster_entry_t                  child_q;
+  member_count_t                   clean_pos_q;
+  logic                            clean_valid_q;
+
+  logic           [  NumWords-1:0] carry_words;
+  word_t                           carry_word;
+  word_idx_t                       next_word;
+  logic           [      BitW-1:0] next_bit;
+  vertex_t                         defect_vertex;
+  vert_state_t                     walk_state;
+  edge_desc_t                      desc;
+  logic                            full;
+  logic                            last_layer;
+  logic                            root_found;
+  cluster_entry_t                  merged;
+  logic                            a_is_parent;
+  logic                            mem_en;
+  logic                            mem_we;
+  member_t                         mem_addr;
+  vertex_t                         mem_wdata;
+  vertex_t                         mem_rdata;
+
+  // Lowest set bit of a word
+  function automatic logic [BitW-1:0] lowest_bit(word_t bits);
+    logic [BitW-1:0] index;
+    index = '0;
+    for (int i = WordBits - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = BitW'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic word_idx_t lowest_word(logic [NumWords-1:0] words);
+    word_idx_t index;
+    index = '0;
+    for (int i = NumWords - 1; i >= 0; i--) begin
+      if (words[i]) begin
+        index = WordW'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Carried defects by word
+  always_comb begin
+    for (int unsigned w = 0; w < NumWords; w++) begin
+      carry_words[w] = |carry[w*WordBits+:WordBits];
+    end
+    carry_word = carry[word_q*WordBits+:WordBits];
+  end
+
+  assign next_word = lowest_word(words_q);
+  assign next_bit = lowest_bit(bits_q);
+  assign defect_vertex = '{offset: offset_q, slot: {word_q, next_bit}};
+  assign last_layer = win_count_t'(offset_q) + 1'b1 >= layers;
+  assign walk_state = vstate.rdata[vram_lane(vertex_q)];
+  logic unused_walk;
+  assign unused_walk = ^{walk_state.member, walk_state.reached, walk_state.parity};
+  assign desc = fetch.edges[edge_q];
+  assign full = edge_full(
+      desc.exists, desc.zero_weight, desc.to_vertex, desc.other_state.grown, fetch.state.grown
+  );
+  assign root_found = ctab.rdata.parent == find_addr_q;
+
+  // Merge two roots by rank
+  always_comb begin
+    a_is_parent = entry_a_q.rank >= entry_b_q.rank;
+    merged = a_is_parent ? entry_a_q : entry_b_q;
+    merged.parity = entry_a_q.parity ^ entry_b_q.parity;
+    merged.touches = entry_a_q.touches || entry_b_q.touches;
+    merged.min_member = entry_a_q.min_member < entry_b_q.min_member ?
+        entry_a_q.min_member : entry_b_q.min_member;
+    if (entry_a_q.bnd_valid && (!entry_b_q.bnd_valid ||
+        {entry_a_q.bnd_member, entry_a_q.bnd_edge} < {entry_b_q.bnd_member, entry_b_q.bnd_edge}))
+    begin
+      merged.bnd_valid  = 1'b1;
+      merged.bnd_member = entry_a_q.bnd_member;
+      merged.bnd_edge   = entry_a_q.bnd_edge;
+    end else begin
+      merged.bnd_valid  = entry_b_q.bnd_valid;
+      merged.bnd_member = entry_b_q.bnd_member;
+      merged.bnd_edge   = entry_b_q.bnd_edge;
+    end
+    if (entry_a_q.rank == entry_b_q.rank) begin
+      merged.rank = entry_a_q.rank + 1'b1;
+    end
+  end
+
+  // Load, growth steps and cleanup
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= StIdle;
+      overflow_q <= 1'b0;
+      clusters_q <= '0;
+      count_q <= '0;
+      steps_q <= '0;
+      clean_valid_q <= 1'b0;
+    end else begin
+      clean_valid_q <= 1'b0;
+      case (state_q)
+        StIdle: begin
+          if (start) begin
+            offset_q <= '0;
+            clusters_q <= '0;
+            count_q <= '0;
+            steps_q <= '0;
+            overflow_q <= 1'b0;
+            state_q <= StLoadMeta;
+          end
+        end
+
+        // Walk the defect words of each layer
+        StLoadMeta: begin
+          words_q <= rows.meta.defect_words | (offset_q == '0 ? carry_words : '0);
+          state_q <= StLoadWord;
+        end
+        StLoadWord: begin
+          if (words_q == '0) begin
+            if (last_layer) begin
+              pos_q <= '0;
+              walk_end_q <= '0;
+              state_q <= StWalkRead;
+            end else begin
+              offset_q <= offset_q + 1'b1;
+              state_q  <= StLoadMeta;
+            end
+          end else begin
+            word_q <= next_word;
+            words_q[next_word] <= 1'b0;
+            state_q <= StLoadRow;
+          end
+        end
+        StLoadRow: begin
+          bits_q  <= rows.row.defect ^ (offset_q == '0 ? carry_word & rows.row.detector : '0);
+          state_q <= StLoadBits;
+        end
+        StLoadBits: begin
+          if (bits_q == '0) begin
+            state_q <= StLoadWord;
+          end else if (clusters_q == cluster_count_t'(MaxDefects)) begin
+            overflow_q <= 1'b1;
+            state_q <= StFinish;
+          end else begin
+            bits_q[next_bit] <= 1'b0;
+            clusters_q <= clusters_q + 1'b1;
+            count_q <= count_q + 1'b1;
+          end
+        end
+
+        // Freeze which clusters grow, then end or start a step
+        StSnapStart: begin
+          id_q <= '0;
+          any_grow_q <= 1'b0;
+          state_q <= StSnapNext;
+        end
+        StSnapNext: begin
+          if (id_q == clusters_q) begin
+            if (!any_grow_q) begin
+              state_q <= StFinish;
+            end else if (steps_q == step_count_t'(MaxSteps)) begin
+              overflow_q <= 1'b1;
+              state_q <= StFinish;
+            end else begin
+              steps_q <= steps_q + 1'b1;
+              walk_end_q <= count_q;
+              pos_q <= '0;
+              state_q <= StWalkRead;
+            end
+          end else begin
+            action_q <= ActSnap;
+            find_addr_q <= cluster_t'(id_q);
+            find_second_q <= 1'b0;
+            state_q <= StFind;
+          end
+        end
+        StSnapReturn: begin
+          grow_q[id_q[ClusterW-1:0]] <= entry_a_q.parity && !entry_a_q.touches;
+          if (entry_a_q.parity && !entry_a_q.touches) begin
+            any_grow_q <= 1'b1;
+          end
+          id_q <= id_q + 1'b1;
+          state_q <= StSnapNext;
+        end
+
+        // Walk the members, growing those of growing clusters
+        StWalkRead: begin
+          if (pos_q == count_q) begin
+            state_q <= StSnapStart;
+          end else begin
+            state_q <= StWalkVertex;
+          end
+        end
+        StWalkVertex: begin
+          vertex_q <= mem_rdata;
+          state_q  <= StWalkGrow;
+        end
+        StWalkGrow: begin
+          if (pos_q < walk_end_q &&
+              (!grow_q[walk_state.cluster] || walk_state.grown == GrownFull)) begin
+            pos_q   <= pos_q + 1'b1;
+            state_q <= StWalkRead;
+          end else begin
+            state_q <= StWalkRequest;
+          end
+        end
+        StWalkRequest: begin
+          state_q <= StWalkFetch;
+        end
+        StWalkFetch: begin
+          if (fetch.done) begin
+            edge_q <= '0;
+            bnd_seen_q <= 1'b0;
+            state_q <= StEdge;
+          end
+        end
+
+        // Close over the full edges of the member
+        StEdge: begin
+          if (edge_q == edge_t'(NumEdges)) begin
+            pos_q   <= pos_q + 1'b1;
+            state_q <= StWalkRead;
+          end else if (!full || (!desc.to_vertex && bnd_seen_q)) begin
+            edge_q <= edge_q + 1'b1;
+          end else begin
+            find_addr_q <= fetch.state.cluster;
+            find_second_q <= 1'b0;
+            state_q <= StFind;
+            if (!desc.to_vertex) begin
+              action_q <= ActBoundary;
+            end else if (desc.other_state.member) begin
+              action_q <= ActUnion;
+            end else begin
+              action_q <= ActJoin;
+            end
+          end
+        end
+
+        // Follow parent pointers to the root
+        StFind: begin
+          state_q <= StFindWait;
+        end
+        StFindWait: begin
+          if (!root_found) begin
+            find_addr_q <= ctab.rdata.parent;
+          end else if (find_second_q) begin
+            root_b_q  <= find_addr_q;
+            entry_b_q <= ctab.rdata;
+            state_q   <= StUnion;
+          end else begin
+            root_a_q  <= find_addr_q;
+            entry_a_q <= ctab.rdata;
+            case (action_q)
+              ActSnap: state_q <= StSnapReturn;
+              ActBoundary: state_q <= StBoundary;
+              ActJoin: state_q <= StJoin;
+              default: begin
+                find_addr_q <= desc.other_state.cluster;
+                find_second_q <= 1'b1;
+                state_q <= StFind;
+              end
+            endcase
+          end
+        end
+
+        // Apply the full edge
+        StBoundary: begin
+          bnd_seen_q <= 1'b1;
+          edge_q <= edge_q + 1'b1;
+          state_q <= StEdge;
+        end
+        StJoin: begin
+          if (count_q == member_count_t'(MaxMembers)) begin
+            overflow_q <= 1'b1;
+            state_q <= StFinish;
+          end else begin
+            count_q <= count_q + 1'b1;
+            edge_q  <= edge_q + 1'b1;
+            state_q <= StEdge;
+          end
+        end
+        StUnion: begin
+          if (root_a_q == root_b_q) begin
+            edge_q  <= edge_q + 1'b1;
+            state_q <= StEdge;
+          end else begin
+            child_q <= a_is_parent ? entry_b_q : entry_a_q;
+            child_q.parent <= a_is_parent ? root_a_q : root_b_q;
+            state_q <= StUnionChild;
+          end
+        end
+        StUnionChild: begin
+          edge_q  <= edge_q + 1'b1;
+          state_q <= StEdge;
+        end
+
+        // Report the end of growth and wait for cleanup
+        StFinish: begin
+          state_q <= StHold;
+        end
+        StHold: begin
+          if (clean) begin
+            clean_pos_q <= '0;
+            state_q <= StClean;
+          end
+        end
+
+        // Clear the state of every member
+        StClean: begin
+          if (clean_pos_q != count_q) begin
+            clean_pos_q   <= clean_pos_q + 1'b1;
+            clean_valid_q <= 1'b1;
+          end else if (!clean_valid_q) begin
+            state_q <= StIdle;
+          end
+        end
+
+        default: begin
+          state_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  assign done = state_q == StFinish;
+  assign overflow = overflow_q;
+  assign clean_done = state_q == StClean && clean_pos_q == count_q && !clean_valid_q;
+  assign clusters = clusters_q;
+
+  // Layer store reads
+  assign rows.meta_layer = base + layer_t'(offset_q);
+  assign rows.rd_en = state_q == StLoadWord && words_q != '0;
+  assign rows.rd_layer = base + layer_t'(offset_q);
+  assign rows.rd_word = next_word;
+  assign rows.release_valid = 1'b0;
+  assign rows.release_count = '0;
+
+  // Fetch requests
+  assign fetch.req = state_q == StWalkRequest;
+  assign fetch.vertex = vertex_q;
+
+  // Member list
+  always_comb begin
+    mem_en = 1'b0;
+    mem_we = 1'b0;
+    mem_addr = pos_q[MemberW-1:0];
+    mem_wdata = desc.other;
+    case (state_q)
+      StLoadBits: begin
+        mem_en = bits_q != '0 && clusters_q != cluster_count_t'(MaxDefects);
+        mem_we = 1'b1;
+        mem_addr = count_q[MemberW-1:0];
+        mem_wdata = defect_vertex;
+      end
+      StWalkRead: begin
+        mem_en = pos_q != count_q;
+      end
+      StJoin: begin
+        mem_en   = count_q != member_count_t'(MaxMembers);
+        mem_we   = 1'b1;
+        mem_addr = count_q[MemberW-1:0];
+      end
+      StClean: begin
+        mem_en   = clean_pos_q != count_q;
+        mem_addr = clean_pos_q[MemberW-1:0];
+      end
+      default: ;
+    endcase
+  end
+
+  lsc_dec_ram_1p #(
+      .Depth(MaxMembers),
+      .Width(VertexW)
+  ) u_members (
+      .clk  (clk),
+      .en   (mem_en),
+      .we   (mem_we),
+      .addr (mem_addr),
+      .wdata(mem_wdata),
+      .wmask('1),
+      .rdata(mem_rdata)
+  );
+
+  // Vertex state reads and writes
+  always_comb begin
+    vertex_t target;
+    vert_state_t value;
+    vert_state_t fields;
+    target = vertex_q;
+    value = '0;
+    fields = '1;
+    vstate.en = 1'b0;
+    vstate.we = 1'b0;
+    case (state_q)
+      StLoadBits: begin
+        vstate.en = bits_q != '0 && clusters_q != cluster_count_t'(MaxDefects);
+        vstate.we = 1'b1;
+        target = defect_vertex;
+        value = '{
+            member: 1'b1,
+            grown: '0,
+            cluster: clusters_q[ClusterW-1:0],
+            reached: 1'b0,
+            parity: 1'b1
+        };
+      end
+      StWalkVertex: begin
+        vstate.en = 1'b1;
+        target = mem_rdata;
+      end
+      StWalkGrow: begin
+        vstate.en = pos_q < walk_end_q && grow_q[walk_state.cluster] &&
+            walk_state.grown != GrownFull;
+        vstate.we = 1'b1;
+        value.grown = walk_state.grown + 1'b1;
+        fields = '0;
+        fields.grown = '1;
+      end
+      StJoin: begin
+        vstate.en = count_q != member_count_t'(MaxMembers);
+        vstate.we = 1'b1;
+        target = desc.other;
+        value = '{member: 1'b1, grown: '0, cluster: root_a_q, reached: 1'b0, parity: 1'b0};
+      end
+      StClean: begin
+        vstate.en = clean_valid_q;
+        vstate.we = 1'b1;
+        target = mem_rdata;
+      end
+      default: ;
+    endcase
+    vstate.addr  = vram_addr(target);
+    vstate.wdata = {Lanes{value}};
+    vstate.wmask = lane_row(target, fields);
+  end
+
+  // Cluster table reads and writes
+  always_comb begin
+    cluster_entry_t updated;
+    ctab.en = 1'b0;
+    ctab.we = 1'b0;
+    ctab.addr = find_addr_q;
+    ctab.wdata = '0;
+    updated = entry_a_q;
+    case (state_q)
+      StLoadBits: begin
+        ctab.en = bits_q != '0 && clusters_q != cluster_count_t'(MaxDefects);
+        ctab.we = 1'b1;
+        ctab.addr = clusters_q[ClusterW-1:0];
+        ctab.wdata = '{
+            parent: clusters_q[ClusterW-1:0],
+            rank: '0,
+            parity: 1'b1,
+            touches: 1'b0,
+            min_member: defect_vertex,
+            bnd_valid: 1'b0,
+            bnd_member: '0,
+            bnd_edge: '0
+        };
+      end
+      StFind: begin
+        ctab.en = 1'b1;
+      end
+      StFindWait: begin
+        ctab.en   = !root_found;
+        ctab.addr = ctab.rdata.parent;
+      end
+      StBoundary: begin
+        ctab.en = 1'b1;
+        ctab.we = 1'b1;
+        ctab.addr = root_a_q;
+        updated.touches = 1'b1;
+        if (!entry_a_q.bnd_valid ||
+            {vertex_q, edge_q} < {entry_a_q.bnd_member, entry_a_q.bnd_edge}) begin
+          updated.bnd_valid  = 1'b1;
+          updated.bnd_member = vertex_q;
+          updated.bnd_edge   = edge_q;
+        end
+        ctab.wdata = updated;
+      end
+      StJoin: begin
+        ctab.en = count_q != member_count_t'(MaxMembers) && desc.other < entry_a_q.min_member;
+        ctab.we = 1'b1;
+        ctab.addr = root_a_q;
+        updated.min_member = desc.other;
+        ctab.wdata = updated;
+      end
+      StUnion: begin
+        ctab.en = root_a_q != root_b_q;
+        ctab.we = 1'b1;
+        ctab.addr = a_is_parent ? root_a_q : root_b_q;
+        ctab.wdata = merged;
+      end
+      StUnionChild: begin
+        ctab.en = 1'b1;
+        ctab.we = 1'b1;
+        ctab.addr = a_is_parent ? root_b_q : root_a_q;
+        ctab.wdata = child_q;
+      end
+      default: ;
+    endcase
+  end
+
+endmodule

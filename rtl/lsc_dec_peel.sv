@@ -1,0 +1,410 @@
+// Spanning forest and peeling
+
+module lsc_dec_peel
+  import lsc_dec_pkg::*;
+  import lsc_dec_engine_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
+    input  win_count_t                     layers,
+    input  win_count_t                     commit_layers,
+    input  logic           [MaxWindow-1:0] bank_valid_of,
+    input  logic           [MaxWindow-1:0] bank_of,
+    input  cluster_count_t                 clusters,
+    output logic                           done,
+
+    lsc_dec_fetch_if.client  fetch,
+    lsc_dec_vstate_if.client vstate,
+    lsc_dec_ctab_if.client   ctab,
+    lsc_dec_gvert_if.engine  gvert,
+    lsc_dec_corr_if.peel     corr
+);
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StClusterRead,
+    StClusterCheck,
+    StBfsRead,
+    StBfsVertex,
+    StBfsFetch,
+    StBfsEdge,
+    StRevRead,
+    StRevState,
+    StRevParity,
+    StRevFlip,
+    StEmitCheck,
+    StEmitOwn,
+    StEmitOther,
+    StEmitSend,
+    StRevNext
+  } state_e;
+
+  typedef struct packed {
+    win_count_t layer;
+    logic       seam_a_valid;
+    seam_t      seam_a;
+    logic       seam_b_valid;
+    seam_t      seam_b;
+    label_t     label;
+    logic       carry_valid;
+    slot_t      carry_slot;
+  } beat_t;
+
+  state_e         state_q;
+  cluster_count_t id_q;
+  member_count_t  head_q;
+  member_count_t  tail_q;
+  member_count_t  rev_q;
+  edge_t          edge_q;
+  order_entry_t   node_q;
+  graph_entry_t   own_entry_q;
+  beat_t          beat_q;
+  logic           finish_q;
+
+  cluster_entry_t root_entry;
+  vertex_t        start_vertex;
+  edge_desc_t     desc;
+  logic           take;
+  logic           node_parity;
+  logic           owner_parity;
+  offset_t        lower;
+  logic           committed;
+  logic           spatial;
+  logic           carry_edge;
+  slot_t          other_slot;
+  label_t         other_label;
+  beat_t          beat;
+  logic           ord_en;
+  logic           ord_we;
+  member_t        ord_addr;
+  order_entry_t   ord_wdata;
+  order_entry_t   ord_rdata;
+
+  assign root_entry = ctab.rdata;
+  logic unused_root;
+  assign unused_root = ^{root_entry.rank, root_entry.parity, root_entry.bnd_valid};
+  logic unused_entry;
+  assign unused_entry = ^{own_entry_q.bnd, own_entry_q.fresh, own_entry_q.valid};
+  assign start_vertex = root_entry.touches ? root_entry.bnd_member : root_entry.min_member;
+  assign desc = fetch.edges[edge_q];
+  assign take = edge_full(
+      desc.exists, desc.zero_weight, desc.to_vertex, desc.other_state.grown, fetch.state.grown
+  ) && desc.to_vertex && desc.other_state.member && !desc.other_state.reached;
+  assign node_parity = vstate.rdata[vram_lane(node_q.vertex)].parity;
+  assign owner_parity = vstate.rdata[vram_lane(node_q.owner)].parity;
+  assign lower = node_q.edge_num == EdgeDown ? node_q.owner.offset - 1'b1 : node_q.owner.offset;
+  assign committed = win_count_t'(lower) < commit_layers;
+  assign spatial = node_q.edge_num < edge_t'(NumNeighbors);
+  assign other_slot = own_entry_q.neighbor[node_q.edge_num[1:0]].slot;
+
+  // Time edge from the last committed layer up to a detector
+  always_comb begin
+    carry_edge = 1'b0;
+    if (commit_layers < layers) begin
+      if (node_q.edge_num == EdgeDown) begin
+        carry_edge = win_count_t'(node_q.owner.offset) == commit_layers;
+      end else if (node_q.edge_num == EdgeUp) begin
+        carry_edge = node_q.from_vertex &&
+            win_count_t'(node_q.owner.offset) + 1'b1 == commit_layers;
+      end
+    end
+  end
+
+  // Label of the edge as the other slot lists it
+  always_comb begin
+    other_label = '0;
+    for (int j = NumNeighbors - 1; j >= 0; j--) begin
+      if (gvert.entry.neighbor[j].present && gvert.edge_ok[j] &&
+          gvert.entry.neighbor[j].slot == node_q.owner.slot) begin
+        other_label = gvert.entry.neighbor[j].label;
+      end
+    end
+  end
+
+  // Correction beat
+  always_comb begin
+    seam_t  own_seam;
+    label_t own_bnd_label;
+    own_seam = state_q == StEmitOwn ? gvert.entry.seam : own_entry_q.seam;
+    own_bnd_label = state_q == StEmitOwn ? gvert.entry.bnd_label : own_entry_q.bnd_label;
+    beat = '0;
+    beat.layer = win_count_t'(lower);
+    beat.seam_a_valid = bank_valid_of[lower];
+    beat.seam_a = own_seam;
+    beat.carry_valid = carry_edge;
+    beat.carry_slot = node_q.owner.slot;
+    if (spatial) begin
+      beat.seam_b_valid = bank_valid_of[node_q.owner.offset];
+      beat.seam_b = gvert.entry.seam;
+      beat.label = node_q.owner.slot < other_slot ?
+          own_entry_q.neighbor[node_q.edge_num[1:0]].label : other_label;
+    end else if (node_q.edge_num == EdgeBoundary) begin
+      beat.label = own_bnd_label;
+    end
+  end
+
+  // Forest of each root, then peeling in reverse order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q  <= StIdle;
+      finish_q <= 1'b0;
+    end else begin
+      finish_q <= 1'b0;
+      case (state_q)
+        StIdle: begin
+          if (start) begin
+            id_q <= '0;
+            state_q <= StClusterRead;
+          end
+        end
+
+        // Take each root in turn
+        StClusterRead: begin
+          if (id_q == clusters) begin
+            finish_q <= 1'b1;
+            state_q  <= StIdle;
+          end else begin
+            state_q <= StClusterCheck;
+          end
+        end
+        StClusterCheck: begin
+          if (root_entry.parent != cluster_t'(id_q)) begin
+            id_q <= id_q + 1'b1;
+            state_q <= StClusterRead;
+          end else begin
+            head_q  <= '0;
+            tail_q  <= member_count_t'(1);
+            state_q <= StBfsRead;
+          end
+        end
+
+        // Breadth-first tree over full edges
+        StBfsRead: begin
+          if (head_q == tail_q) begin
+            rev_q   <= tail_q - 1'b1;
+            state_q <= StRevRead;
+          end else begin
+            state_q <= StBfsVertex;
+          end
+        end
+        StBfsVertex: begin
+          state_q <= StBfsFetch;
+        end
+        StBfsFetch: begin
+          if (fetch.done) begin
+            edge_q  <= '0;
+            state_q <= StBfsEdge;
+          end
+        end
+        StBfsEdge: begin
+          if (edge_q == EdgeBoundary) begin
+            head_q  <= head_q + 1'b1;
+            state_q <= StBfsRead;
+          end else begin
+            if (take) begin
+              tail_q <= tail_q + 1'b1;
+            end
+            edge_q <= edge_q + 1'b1;
+          end
+        end
+
+        // Peel from the last vertex reached back to the root
+        StRevRead: begin
+          state_q <= StRevState;
+        end
+        StRevState: begin
+          node_q  <= ord_rdata;
+          state_q <= StRevParity;
+        end
+        StRevParity: begin
+          if (node_parity && node_q.has_edge) begin
+            state_q <= node_q.from_vertex ? StRevFlip : StEmitCheck;
+          end else begin
+            state_q <= StRevNext;
+          end
+        end
+        StRevFlip: begin
+          state_q <= StEmitCheck;
+        end
+
+        // Send the edge if its lower end is committed
+        StEmitCheck: begin
+          state_q <= committed ? StEmitOwn : StRevNext;
+        end
+        StEmitOwn: begin
+          own_entry_q <= gvert.entry;
+          if (spatial) begin
+            state_q <= StEmitOther;
+          end else begin
+            beat_q  <= beat;
+            state_q <= StEmitSend;
+          end
+        end
+        StEmitOther: begin
+          beat_q  <= beat;
+          state_q <= StEmitSend;
+        end
+        StEmitSend: begin
+          if (corr.ready) begin
+            state_q <= StRevNext;
+          end
+        end
+
+        StRevNext: begin
+          if (rev_q == '0) begin
+            id_q <= id_q + 1'b1;
+            state_q <= StClusterRead;
+          end else begin
+            rev_q   <= rev_q - 1'b1;
+            state_q <= StRevRead;
+          end
+        end
+
+        default: begin
+          state_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  assign done = finish_q;
+
+  // Order list
+  always_comb begin
+    ord_en = 1'b0;
+    ord_we = 1'b0;
+    ord_addr = head_q[MemberW-1:0];
+    ord_wdata = '0;
+    case (state_q)
+      StClusterCheck: begin
+        ord_en = root_entry.parent == cluster_t'(id_q);
+        ord_we = 1'b1;
+        ord_addr = '0;
+        ord_wdata = '{
+            vertex: start_vertex,
+            owner: start_vertex,
+            edge_num: root_entry.bnd_edge,
+            has_edge: root_entry.touches,
+            from_vertex: 1'b0
+        };
+      end
+      StBfsRead: begin
+        ord_en = head_q != tail_q;
+      end
+      StBfsEdge: begin
+        ord_en = edge_q != EdgeBoundary && take;
+        ord_we = 1'b1;
+        ord_addr = tail_q[MemberW-1:0];
+        ord_wdata = '{
+            vertex: desc.other,
+            owner: fetch.vertex,
+            edge_num: edge_q,
+            has_edge: 1'b1,
+            from_vertex: 1'b1
+        };
+      end
+      StRevRead: begin
+        ord_en   = 1'b1;
+        ord_addr = rev_q[MemberW-1:0];
+      end
+      default: ;
+    endcase
+  end
+
+  lsc_dec_ram_1p #(
+      .Depth(MaxMembers),
+      .Width($bits(order_entry_t))
+  ) u_order (
+      .clk  (clk),
+      .en   (ord_en),
+      .we   (ord_we),
+      .addr (ord_addr),
+      .wdata(ord_wdata),
+      .wmask('1),
+      .rdata(ord_rdata)
+  );
+
+  // Fetch each vertex taken from the queue
+  assign fetch.req = state_q == StBfsVertex;
+  assign fetch.vertex = state_q == StBfsVertex ? ord_rdata.vertex : node_q.vertex;
+
+  // Vertex state: reached marks, parities
+  always_comb begin
+    vertex_t target;
+    vert_state_t value;
+    vert_state_t fields;
+    target = node_q.vertex;
+    value = '0;
+    fields = '0;
+    vstate.en = 1'b0;
+    vstate.we = 1'b0;
+    case (state_q)
+      StClusterCheck: begin
+        vstate.en = root_entry.parent == cluster_t'(id_q);
+        vstate.we = 1'b1;
+        target = start_vertex;
+        value.reached = 1'b1;
+        fields.reached = 1'b1;
+      end
+      StBfsEdge: begin
+        vstate.en = edge_q != EdgeBoundary && take;
+        vstate.we = 1'b1;
+        target = desc.other;
+        value.reached = 1'b1;
+        fields.reached = 1'b1;
+      end
+      StRevState: begin
+        vstate.en = 1'b1;
+        target = ord_rdata.vertex;
+      end
+      StRevParity: begin
+        vstate.en = node_parity && node_q.has_edge && node_q.from_vertex;
+        target = node_q.owner;
+      end
+      StRevFlip: begin
+        vstate.en = 1'b1;
+        vstate.we = 1'b1;
+        target = node_q.owner;
+        value.parity = !owner_parity;
+        fields.parity = 1'b1;
+      end
+      default: ;
+    endcase
+    vstate.addr  = vram_addr(target);
+    vstate.wdata = {Lanes{value}};
+    vstate.wmask = lane_row(target, fields);
+  end
+
+  // Cluster table reads
+  assign ctab.en = state_q == StClusterRead && id_q != clusters;
+  assign ctab.we = 1'b0;
+  assign ctab.addr = cluster_t'(id_q);
+  assign ctab.wdata = '0;
+
+  // Graph entries of the edge's ends
+  always_comb begin
+    gvert.rd_en   = 1'b0;
+    gvert.rd_bank = bank_of[lower];
+    gvert.rd_slot = node_q.owner.slot;
+    if (state_q == StEmitCheck) begin
+      gvert.rd_en = committed;
+    end else if (state_q == StEmitOwn) begin
+      gvert.rd_en   = spatial;
+      gvert.rd_bank = bank_of[node_q.owner.offset];
+      gvert.rd_slot = gvert.entry.neighbor[node_q.edge_num[1:0]].slot;
+    end
+  end
+
+  // Correction edges
+  assign corr.valid = state_q == StEmitSend;
+  assign corr.layer = beat_q.layer;
+  assign corr.seam_a_valid = beat_q.seam_a_valid;
+  assign corr.seam_a = beat_q.seam_a;
+  assign corr.seam_b_valid = beat_q.seam_b_valid;
+  assign corr.seam_b = beat_q.seam_b;
+  assign corr.label = beat_q.label;
+  assign corr.carry_valid = beat_q.carry_valid;
+  assign corr.carry_slot = beat_q.carry_slot;
+
+endmodule
