@@ -1,1 +1,3 @@
 rtl/checkers/lsc_dec_commit_checker.sv
+rtl/checkers/lsc_dec_regs_checker.sv
+rtl/checkers/lsc_dec_graph_checker.sv
