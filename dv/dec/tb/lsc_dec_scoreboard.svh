@@ -8,6 +8,12 @@ longint taken_record_cycles[$];
 logic [31:0] taken_frames[$];
 longint taken_frame_cycles[$];
 
+// Every beat taken since the start of the test
+logic [31:0] record_log[$];
+longint record_log_cycle[$];
+logic [31:0] frame_log[$];
+longint frame_log_cycle[$];
+
 int records_compared;
 int frames_compared;
 int record_mismatches;

@@ -196,6 +196,290 @@ task automatic wait_irq_settle();
   repeat (2) @(posedge clk);
 endtask
 
+
+// Tile, operations and errors of a run
+
+int no_seams[$];
+seam_kind_e no_kinds[$];
+lsc_dec_graph_builder graph;
+lsc_dec_errors errors;
+int patch_distance[$];
+
+// A merge of two patches over seam index seam_index, open from first to last
+typedef struct {
+  int seam_index;
+  int first;
+  int last;
+  int ctx;
+  int merge_id;
+  int split_id;
+} surgery_t;
+
+// A directed error in a round: kind 0 data, 1 measurement, 2 erased word,
+// 3 lost round
+typedef struct {
+  int round;
+  int kind;
+  int index;
+} injection_t;
+
+// An operation listed in a round with no seam change (a measure or a probe)
+typedef struct {
+  int round;
+  int ctx;
+  int id;
+  int seam;
+  bit opens;
+} listing_t;
+
+surgery_t surgeries[$];
+
+// Rounds in which a patch is out of the mask, as after a measure
+typedef struct {
+  int patch;
+  int first;
+  int last;
+} patch_gap_t;
+patch_gap_t patch_gaps[$];
+injection_t injections[$];
+listing_t listings[$];
+real noise_rate;
+session_t session;
+
+// Frames of each round and how they are sent
+typedef struct {
+  mask_frame_t mask;
+  bit send_mask;
+  event_frame_t frame;
+  bit send_event;
+  int event_beats;
+  int event_last;
+  bit flush_after;
+} round_plan_t;
+
+round_plan_t plan[$];
+int round_cycles;
+longint plan_event_cycle[$];
+
 task automatic init_stimulus();
   init_reg_table();
+  round_cycles = 64;
+  noise_rate = 0.0;
+  session = 8'h5A;
+endtask
+
+// Place patches one after the other from slot 0, then seams after them
+task automatic build_tile(int distances[$], int seam_lower[$], int seam_upper[$],
+                          seam_kind_e seam_kind[$]);
+  int base;
+  graph = new();
+  patch_distance.delete();
+  base = 0;
+  foreach (distances[index]) begin
+    void'(graph.add_patch(distances[index], base));
+    patch_distance.push_back(distances[index]);
+    base += distances[index] * distances[index] - 1;
+  end
+  foreach (seam_lower[index]) begin
+    void'(graph.add_seam(seam_lower[index], seam_upper[index], seam_kind[index], index + 1, base));
+    base += distances[seam_lower[index]] + 1;
+  end
+  if (base > NumSlots) fail($sformatf("the tile needs %0d slots", base));
+  graph.build();
+  errors = new(graph, seed);
+endtask
+
+// Write every entry of a bank through the graph window
+task automatic load_graph(bit bank);
+  note($sformatf("writing the tile into bank %0d", bank));
+  reg_write(RegGraphAddr, {21'h0, bank, 10'h0});
+  for (int slot = 0; slot < NumSlots; slot++) begin
+    reg_write(RegGraphData0, graph_word(graph.entry[slot], 0));
+    reg_write(RegGraphData1, graph_word(graph.entry[slot], 1));
+    reg_write(RegGraphData2, graph_word(graph.entry[slot], 2));
+  end
+endtask
+
+// Request a swap and wait out its check
+task automatic swap_graph(bit bank, round_t round, bit wait_check = 1);
+  reg_write(RegGraphSwap, {15'h0, bank, round});
+  if (wait_check) wait_cycles(SwapCheckCycles + 80);
+endtask
+
+// Write the operation table for the surgeries and listings
+task automatic load_op_table();
+  foreach (surgeries[index]) begin
+    set_op(surgeries[index].merge_id, surgeries[index].seam_index + 1, 1'b1);
+    set_op(surgeries[index].split_id, surgeries[index].seam_index + 1, 1'b0);
+  end
+  foreach (listings[index]) set_op(listings[index].id, listings[index].seam, listings[index].opens);
+endtask
+
+// Set up a tile in bank 0, active from round first_round
+task automatic setup_tile(int distances[$], int seam_lower[$], int seam_upper[$],
+                          seam_kind_e seam_kind[$], round_t first_round, int commit, int buffer);
+  build_tile(distances, seam_lower, seam_upper, seam_kind);
+  set_ctrl(commit, buffer);
+  load_graph(0);
+  swap_graph(0, first_round);
+  load_op_table();
+endtask
+
+function automatic int pick_mechanism(int patch);
+  int candidates[$];
+  foreach (graph.mechanisms[index])
+  if (graph.mechanisms[index].patch == patch && graph.mechanisms[index].seam < 0)
+    candidates.push_back(index);
+  if (candidates.size() == 0) return -1;
+  return candidates[$urandom_range(candidates.size()-1)];
+endfunction
+
+function automatic int pick_slot(int patch);
+  slot_vec_t slots;
+  int candidates[$];
+  slots = graph.patch_mask(patch);
+  for (int slot = 0; slot < NumSlots; slot++) if (slots[slot]) candidates.push_back(slot);
+  return candidates[$urandom_range(candidates.size()-1)];
+endfunction
+
+// Draw the frames of count rounds from first_round on
+task automatic build_plan(round_t first_round, int count);
+  for (int step = 0; step < count; step++) begin
+    round_t round;
+    slot_vec_t mask;
+    round_plan_t entry;
+    round = first_round + round_t'(step);
+    mask  = graph.all_patches_mask();
+    foreach (patch_gaps[index])
+    if (int'(round) >= patch_gaps[index].first && int'(round) <= patch_gaps[index].last)
+      mask &= ~graph.patch_mask(patch_gaps[index].patch);
+    foreach (surgeries[index])
+    if (int'(round) >= surgeries[index].first && int'(round) <= surgeries[index].last)
+      mask |= graph.seam_mask(surgeries[index].seam_index);
+    errors.start_round(round, session, mask);
+    foreach (surgeries[index]) begin
+      if (int'(round) == surgeries[index].first)
+        errors.list_op(surgeries[index].ctx, op_id_t'(surgeries[index].merge_id),
+                       surgeries[index].seam_index + 1, 1'b1);
+      if (int'(round) == surgeries[index].last)
+        errors.list_op(surgeries[index].ctx, op_id_t'(surgeries[index].split_id),
+                       surgeries[index].seam_index + 1, 1'b0);
+    end
+    foreach (listings[index])
+    if (int'(round) == listings[index].round)
+      errors.list_op(listings[index].ctx, op_id_t'(listings[index].id), listings[index].seam,
+                     listings[index].opens);
+    foreach (injections[index])
+    if (int'(round) == injections[index].round)
+      case (injections[index].kind)
+        0: errors.data_error(injections[index].index);
+        1: errors.measurement_error(injections[index].index);
+        2: errors.erase_word(injections[index].index);
+        default: errors.lose_round();
+      endcase
+    if (noise_rate > 0.0) errors.noise(noise_rate);
+    errors.finish_round(entry.mask, entry.frame);
+    entry.send_mask   = 1'b1;
+    entry.send_event  = 1'b1;
+    entry.event_beats = EventFrameBeats;
+    entry.event_last  = EventFrameBeats - 1;
+    entry.flush_after = 1'b0;
+    plan.push_back(entry);
+  end
+endtask
+
+task automatic put_mask_frame(mask_frame_t frame);
+  beat_t data[$];
+  bit last[$];
+  mask_frame_beats(frame, data, last);
+  foreach (data[index]) mask_bfm.put_beat(data[index], last[index]);
+endtask
+
+// Send an event frame cut or stretched to a number of beats, with tlast on
+// beat last_index (none if it lies past the end)
+task automatic put_event_frame(event_frame_t frame, int beats, int last_index);
+  beat_t data[$];
+  bit last[$];
+  event_frame_t plain;
+  plain = frame;
+  plain.raw_beats = 0;
+  event_frame_beats(plain, data, last);
+  while (data.size() < beats) data.push_back(beat_t'({$urandom, $urandom}));
+  while (data.size() > beats) void'(data.pop_back());
+  foreach (data[index]) event_bfm.put_beat(data[index], index == last_index);
+endtask
+
+// Send the plan, one round every round_cycles: the mask frame of a round one
+// round ahead of its event frame
+task automatic stream_plan(int from = 0, int upto = -1);
+  if (upto < 0 || upto > plan.size()) upto = plan.size();
+  for (int slot = from; slot <= upto; slot++) begin
+    longint slot_start;
+    slot_start = cycle;
+    if (slot < upto && plan[slot].send_mask) put_mask_frame(plan[slot].mask);
+    if (slot > from && plan[slot-1].send_event) begin
+      plan_event_cycle.push_back(cycle);
+      put_event_frame(plan[slot-1].frame, plan[slot-1].event_beats, plan[slot-1].event_last);
+    end
+    if (slot > from && plan[slot-1].flush_after) begin
+      event_bfm.wait_idle();
+      reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
+    end
+    while (cycle < slot_start + longint'(round_cycles)) @(posedge clk);
+  end
+  event_bfm.wait_idle();
+  mask_bfm.wait_idle();
+endtask
+
+// Flush what is stored, wait for every predicted beat and check the counters
+task automatic finish_run(int limit_cycles = 50000);
+  event_bfm.wait_idle();
+  wait_cycles(4);
+  reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
+  drain_outputs(limit_cycles);
+  check_counters();
+endtask
+
+// Compare the records and frame flips with the truth of the error injection
+int truth_records;
+int truth_record_agree;
+bit truth_frames_agree;
+
+task automatic compare_truth(bit must_agree);
+  obs_vec_t seen_flips;
+  obs_vec_t model_flips;
+  truth_records = 0;
+  truth_record_agree = 0;
+  for (int index = 0; index < errors.op_truth.size() && index < record_log.size(); index++) begin
+    truth_records++;
+    if (record_log[index][RecFlipBit] == errors.op_truth[index].flip
+        && record_log[index][7:0] == errors.op_truth[index].id)
+      truth_record_agree++;
+    else if (must_agree)
+      fail($sformatf(
+           "record %0d, op %0d of round %0d: flip %0d, the injected errors give %0d",
+           index,
+           errors.op_truth[index].id,
+           errors.op_truth[index].round,
+           record_log[index][RecFlipBit],
+           errors.op_truth[index].flip
+           ));
+  end
+  if (must_agree && record_log.size() != errors.op_truth.size())
+    fail($sformatf(
+         "%0d records sent for %0d operations listed", record_log.size(), errors.op_truth.size()));
+  seen_flips = '0;
+  foreach (frame_log[index])
+    for (int obs = 0; obs < NumObs; obs++) seen_flips[obs] ^= frame_log[index][16+obs];
+  truth_frames_agree = seen_flips == errors.obs_truth;
+  note($sformatf(
+       "truth: %0d of %0d records agree, frame flips %04h against %04h injected",
+       truth_record_agree,
+       truth_records,
+       seen_flips,
+       errors.obs_truth
+       ));
+  if (must_agree && seen_flips != errors.obs_truth)
+    fail($sformatf(
+         "the frame beats flip %04h, the injected errors %04h", seen_flips, errors.obs_truth));
 endtask

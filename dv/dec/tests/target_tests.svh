@@ -1,1 +1,98 @@
-// placeholder
+// Throughput, latency and agreement targets
+
+// Cycles in which a beat was offered and ev_tready was low
+longint event_held_cycles;
+bit count_event_holds;
+always @(posedge clk)
+  if (count_event_holds && ev_tvalid === 1'b1 && ev_tready !== 1'b1)
+    event_held_cycles++;
+
+task automatic add_target(string line);
+  target_lines.push_back(line);
+  note(line);
+endtask
+
+// Four distance-15 patches at 0.1% noise on C = B = 15, frames every 64 cycles
+`LSC_DEC_TEST("keeps_up",
+              begin
+  logic [31:0] worst;
+  int rounds;
+  rounds = 20000;
+  if ($value$plusargs("rounds=%d", rounds)) note($sformatf("%0d rounds from +rounds", rounds));
+  max_cycles = 64 * (rounds + 400) + 100_000;
+  setup_tile('{15, 15, 15, 15}, no_seams, no_seams, no_kinds, 16'h0010, 15, 15);
+  noise_rate = 0.001;
+  note($sformatf("drawing %0d rounds", rounds));
+  build_plan(16'h0010, rounds);
+  note("streaming");
+  count_event_holds = 1'b1;
+  stream_plan();
+  count_event_holds = 1'b0;
+  finish_run(200000);
+  reg_read(RegMaxDecode, worst);
+  compare_truth(0);
+  add_target($sformatf("target keeps up: worst window decode %0d cycles against C x 64 = 960 over %0d rounds, %s",
+                       worst, rounds, worst <= 960 ? "met" : "MISSED"));
+  add_target($sformatf("target keeps up: ev_tready held low in %0d cycles with a beat offered, %s",
+                       event_held_cycles, event_held_cycles == 0 ? "met" : "MISSED"));
+  add_target($sformatf("target agreement: %0d of %0d records and %0d of %0d model predictions agree with the injected errors, frame flips %s",
+                       truth_record_agree, truth_records, records_compared - record_mismatches,
+                       records_compared, truth_frames_agree ? "agree" : "differ"));
+  if (worst > 960) fail("target keeps up missed: a window took longer than 960 cycles");
+  if (event_held_cycles > 0) fail("target keeps up missed: ev_tready was held");
+end)
+
+// Every record by the end of round r + W + C + 1 with no backlog
+task automatic latency_run(int commit, int buffer);
+  longint deadline;
+  longint worst_slack;
+  int late;
+  int checked;
+  int rounds;
+  rounds = 120;
+  for (int round = 'h10; round < 'h10 + rounds; round++)
+    listings.push_back('{round: round, ctx: round % 4, id: 1 + round % 250, seam: 1,
+                       opens: 1'b0});
+  setup_tile('{5, 5}, '{0}, '{1}, '{SeamZZ}, 16'h0010, commit, buffer);
+  sparse_errors(16'h0010, rounds, 20, 1);
+  build_plan(16'h0010, rounds);
+  stream_plan();
+  finish_run();
+  worst_slack = 64'h7FFF_FFFF_FFFF_FFFF;
+  late = 0;
+  checked = 0;
+  for (int index = 0; index < record_log.size() && index < plan_event_cycle.size(); index++) begin
+    deadline = plan_event_cycle[index] + 64 * (commit + buffer + commit + 1);
+    // Rounds in the last window wait for the flush, so they are left out
+    if (index + commit + buffer + 1 >= rounds) break;
+    checked++;
+    if (deadline - record_log_cycle[index] < worst_slack)
+      worst_slack = deadline - record_log_cycle[index];
+    if (record_log_cycle[index] > deadline) late++;
+  end
+  add_target($sformatf(
+             "target record latency, C %0d B %0d: %0d of %0d records late, least slack %0d cycles before the end of round r + W + C + 1, %s",
+             commit,
+             buffer,
+             late,
+             checked,
+             worst_slack,
+             late == 0 ? "met" : "MISSED"
+             ));
+  if (late > 0) fail("target record latency missed");
+endtask
+
+`LSC_DEC_TEST("record_latency",
+              begin
+  latency_run(4, 4);
+end)
+
+`LSC_DEC_TEST("record_latency_c16_b16",
+              begin
+  latency_run(16, 16);
+end)
+
+`LSC_DEC_TEST("record_latency_c1_b0",
+              begin
+  latency_run(1, 0);
+end)

@@ -1,0 +1,382 @@
+// Reference model self-test
+
+module lsc_dec_model_tests;
+  import lsc_dec_pkg::*;
+  import lsc_dec_tb_pkg::*;
+  import lsc_dec_model_pkg::*;
+  import lsc_dec_graph_builder_pkg::*;
+  import lsc_dec_errors_pkg::*;
+
+  int errors;
+  int checks;
+
+  function automatic void check(bit ok, string message);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR: %s", message);
+    end
+  endfunction
+
+  // Load a built tile into bank 0 and swap to it at round 0
+  function automatic void load_tile(lsc_dec_model model, lsc_dec_graph_builder tile);
+    for (int s = 0; s < NumSlots; s++) void'(model.graph_write(0, slot_t'(s), tile.entry[s]));
+    model.graph_swap(0, 16'd0);
+  endfunction
+
+  // Feed one round of the error source to the model
+  function automatic void feed_round(lsc_dec_model model, lsc_dec_errors source);
+    mask_frame_t  mask;
+    event_frame_t frame;
+    source.finish_round(mask, frame);
+    model.mask_frame(mask);
+    model.event_frame(frame);
+  endfunction
+
+  // Compare every record with the truth, and the total frame flips
+  function automatic void compare_truth(lsc_dec_model model, lsc_dec_errors source, string name);
+    obs_vec_t total;
+    int mismatches;
+    mismatches = 0;
+    check(model.records.size() == source.op_truth.size(), $sformatf(
+          "%s: %0d records for %0d operations", name, model.records.size(), source.op_truth.size()
+          ));
+    foreach (source.op_truth[i]) begin
+      record_t expected;
+      if (i >= model.records.size()) break;
+      expected =
+          make_record(source.op_truth[i].id, source.op_truth[i].flip, source.op_truth[i].session);
+      if (model.records[i] != expected) begin
+        mismatches++;
+        if (mismatches <= 5)
+          $display(
+              "%s: record %0d of round %0d is %08h, truth %08h",
+              name,
+              i,
+              source.op_truth[i].round,
+              model.records[i],
+              expected
+          );
+      end
+    end
+    check(mismatches == 0, $sformatf("%s: %0d records differ from the truth", name, mismatches));
+    total = '0;
+    foreach (model.frames[i]) total ^= model.frames[i][31:16];
+    check(total == source.obs_truth, $sformatf(
+          "%s: frame flips %04h, truth %04h", name, total, source.obs_truth));
+  endfunction
+
+  // Random errors of weight at most (d - 1) / 2 per patch in any window, with
+  // a ZZ merge and split between patches 0 and 1 every 4d rounds
+  task automatic truth_test(int unsigned distance, int unsigned commit, int unsigned buffer,
+                            int unsigned rounds, int unsigned seed, bit erasures);
+    lsc_dec_graph_builder tile;
+    lsc_dec_errors        source;
+    lsc_dec_model         model;
+    int width, span, block, limit, merge_start, merge_rounds, budget;
+    string name;
+    name = $sformatf(
+        "truth d=%0d C=%0d B=%0d seed=%0d%s",
+        distance,
+        commit,
+        buffer,
+        seed,
+        erasures ? " erasures" : ""
+    );
+    $display("%s: start", name);
+
+    // Tile of two patches with a ZZ seam, a third patch with an XX seam
+    tile = new();
+    void'(tile.add_patch(distance, 0));
+    void'(tile.add_patch(distance, 256));
+    void'(tile.add_patch(distance, 512));
+    void'(tile.add_seam(0, 1, SeamZZ, 1, 768));
+    void'(tile.add_seam(1, 2, SeamXX, 2, 800));
+    tile.build();
+    source = new(tile, seed);
+    model  = new();
+    load_tile(model, tile);
+    void'(model.ctrl_write(commit, buffer));
+    model.op_write(8'd1, 5'd1, 1'b1);
+    model.op_write(8'd2, 5'd1, 1'b0);
+    model.op_write(8'd3, 5'd2, 1'b1);
+    model.op_write(8'd4, 5'd2, 1'b0);
+    model.mask_frame(make_mask_frame(16'hFFFF, '0));
+
+    // Errors fall in spans of width / 2 rounds, one span every two windows
+    width = commit + buffer;
+    span = width / 2 > 0 ? width / 2 : 1;
+    block = 2 * width + distance;
+    limit = (distance - 1) / 2;
+    merge_rounds = distance + 1;
+    budget = 0;
+    for (int r = 0; r < rounds; r++) begin
+      slot_vec_t mask;
+      int phase, seam_number;
+      mask = tile.all_patches_mask();
+      phase = r % (4 * distance);
+      merge_start = distance;
+      seam_number = (r / (4 * distance)) % 2 + 1;
+      if (phase >= merge_start && phase <= merge_start + merge_rounds)
+        mask |= tile.seam_mask(seam_number - 1);
+      source.start_round(16'(r), 8'd7, mask);
+      if (phase == merge_start)
+        source.list_op(seam_number - 1, 8'(2 * seam_number - 1), seam_number, 1);
+      if (phase == merge_start + merge_rounds)
+        source.list_op(2 + seam_number - 1, 8'(2 * seam_number), seam_number, 0);
+
+      // At most limit errors in each span, on one patch
+      if (r % block == 0) budget = limit;
+      if (r % block < span && budget > 0 && source.draw_below(2) == 0) begin
+        source.random_error((r / block) % 3);
+        budget--;
+      end
+      if (erasures && source.draw_below(8) == 0) source.erase_word(source.draw_below(NumWords));
+      if (erasures && source.draw_below(64) == 0) source.lose_round();
+      feed_round(model, source);
+    end
+    model.flush();
+    compare_truth(model, source, name);
+    $display("%s: %0d rounds, %0d errors, %0d windows, %0d records", name, rounds, source.injected,
+             model.windows.size(), model.records.size());
+  endtask
+
+  // Every single data error and measurement error alone, on a tile whose
+  // seams are merged at the error's round
+  task automatic single_test(int unsigned distance, int unsigned commit, int unsigned buffer);
+    lsc_dec_graph_builder tile;
+    string name;
+    int failures;
+    name = $sformatf("single d=%0d C=%0d B=%0d", distance, commit, buffer);
+    $display("%s: start", name);
+    failures = 0;
+    tile = new();
+    void'(tile.add_patch(distance, 0));
+    void'(tile.add_patch(distance, 256));
+    void'(tile.add_patch(distance, 512));
+    void'(tile.add_seam(0, 1, SeamZZ, 1, 768));
+    void'(tile.add_seam(1, 2, SeamXX, 2, 800));
+    tile.build();
+    for (int m = 0; m < tile.mechanisms.size() + NumSlots; m++) begin
+      lsc_dec_errors source;
+      lsc_dec_model  model;
+      int            errors_before;
+      if (m >= tile.mechanisms.size() && !tile.used[m-tile.mechanisms.size()]) continue;
+      source = new(tile, m + 1);
+      model  = new();
+      load_tile(model, tile);
+      void'(model.ctrl_write(commit, buffer));
+      model.op_write(8'd1, 5'd1, 1'b1);
+      model.op_write(8'd2, 5'd1, 1'b0);
+      model.op_write(8'd3, 5'd2, 1'b1);
+      model.op_write(8'd4, 5'd2, 1'b0);
+      model.mask_frame(make_mask_frame(16'hFFFF, '0));
+      for (int r = 0; r < 6 * distance; r++) begin
+        slot_vec_t mask;
+        mask = tile.all_patches_mask();
+        if (r >= distance && r <= 3 * distance) mask |= tile.seam_mask(0) | tile.seam_mask(1);
+        source.start_round(16'(r), 8'd3, mask);
+        if (r == distance) begin
+          source.list_op(0, 8'd1, 1, 1);
+          source.list_op(1, 8'd3, 2, 1);
+        end
+        if (r == 3 * distance) begin
+          source.list_op(2, 8'd2, 1, 0);
+          source.list_op(3, 8'd4, 2, 0);
+        end
+        if (r == distance + (m % 2) * 2 * distance) begin
+          if (m < tile.mechanisms.size()) begin
+            if (source.mechanism_active(m)) source.data_error(m);
+          end else source.measurement_error(m - tile.mechanisms.size());
+        end
+        feed_round(model, source);
+      end
+      model.flush();
+      errors_before = errors;
+      compare_truth(model, source, $sformatf("%s error %0d", name, m));
+      if (errors != errors_before) begin
+        failures++;
+        if (m < tile.mechanisms.size())
+          $display(
+              "%s: mechanism %0d slots %0d %0d spatial %0d label %02h patch %0d seam %0d",
+              name,
+              m,
+              tile.mechanisms[m].slot_a,
+              tile.mechanisms[m].slot_b,
+              tile.mechanisms[m].spatial,
+              tile.mechanisms[m].label,
+              tile.mechanisms[m].patch,
+              tile.mechanisms[m].seam
+          );
+        else $display("%s: measurement error on slot %0d", name, m - tile.mechanisms.size());
+      end
+    end
+    $display("%s: %0d single errors failed", name, failures);
+  endtask
+
+  // Counters and causes of the rules outside decoding
+  task automatic rules_test();
+    lsc_dec_model model;
+    event_frame_t frame;
+    graph_entry_t entry;
+    $display("rules: start");
+    model = new();
+
+    // First mask frame after reset is ignored, a fifth kept one is dropped
+    for (int r = 0; r < 6; r++) model.mask_frame(make_mask_frame(16'(r), '1));
+    check(model.kept_masks.size() == 4 && model.counters[CntMaskDrop] == 1, "rules: mask keeping");
+
+    // Frame of round 3 releases rounds 1 to 3
+    frame = '{default: 0};
+    frame.round = 16'd3;
+    model.event_frame(frame);
+    check(model.kept_masks.size() == 1 && model.counters[CntNoMask] == 0, "rules: pairing");
+
+    // Round 5 has no mask, round 7 is a gap
+    frame.round = 16'd4;
+    model.event_frame(frame);
+    frame.round = 16'd5;
+    model.event_frame(frame);
+    check(model.counters[CntNoMask] == 1, "rules: no mask");
+    frame.round = 16'd7;
+    model.event_frame(frame);
+    check(model.counters[CntFlush] == 1 && model.causes[CauseFlush], "rules: gap");
+
+    // Malformed frame is stored as lost
+    frame.round = 16'd8;
+    frame.raw_beats = 5;
+    frame.raw[0] = event_header(frame);
+    frame.raw_last = 1;
+    model.event_frame(frame);
+    check(model.counters[CntMalformed] == 1, "rules: malformed");
+
+    // Asymmetric listing, refused write, seam 0 record
+    entry = '0;
+    entry.valid = 1;
+    entry.neighbor[0].present = 1;
+    entry.neighbor[0].slot = 10'd5;
+    void'(model.graph_write(1, 10'd4, entry));
+    model.graph_swap(1, 16'd9);
+    check(model.counters[CntAsym] == 1, "rules: asymmetric listing");
+    check(model.graph_write(1, 10'd4, entry) && model.counters[CntGraphRefused] == 1,
+          "rules: refused write");
+    frame.round = 16'd9;
+    frame.raw_beats = 0;
+    frame.parity = 4'b0001;
+    frame.op[0] = 8'd9;
+    model.event_frame(frame);
+    model.flush();
+    check(model.counters[CntNoSeam] == 1 && model.causes[CauseOperation], "rules: seam 0");
+    check(model.records.size() == 1 && model.records[0] == make_record(8'd9, 0, 0),
+          "rules: record of seam 0");
+    check(model.ctrl_write(16, 17), "rules: CTRL over 32 layers");
+    $display("rules: %0d counters checked", NumCounters);
+  endtask
+
+  // Edge operations per window at C = B = 15 on four distance-15 patches and
+  // 0.1% noise on every edge
+  task automatic load_test(int unsigned windows, int unsigned seed);
+    lsc_dec_graph_builder tile;
+    lsc_dec_errors        source;
+    lsc_dec_model         model;
+    real sum_ops, sum_defects, sum_members, sum_steps, sum_grow, sum_forest, sum_peel;
+    int unsigned max_ops, max_defects, max_members, max_steps, max_grow, max_forest, max_peel;
+    int unsigned counted, overflows, r;
+    $display("load: start, %0d windows, seed %0d", windows, seed);
+    tile = new();
+    for (int p = 0; p < 4; p++) void'(tile.add_patch(15, 224 * p));
+    tile.build();
+    source = new(tile, seed);
+    model  = new();
+    load_tile(model, tile);
+    void'(model.ctrl_write(15, 15));
+    model.mask_frame(make_mask_frame(16'hFFFF, '0));
+    r = 0;
+    while (model.windows.size() < windows) begin
+      source.start_round(16'(r), 8'd1, tile.all_patches_mask());
+      source.noise(0.001);
+      feed_round(model, source);
+      r++;
+      if (r % 300 == 0) $display("load: round %0d, %0d windows", r, model.windows.size());
+    end
+    sum_ops = 0;
+    sum_defects = 0;
+    sum_members = 0;
+    sum_steps = 0;
+    sum_grow = 0;
+    sum_forest = 0;
+    sum_peel = 0;
+    max_ops = 0;
+    max_defects = 0;
+    max_members = 0;
+    max_steps = 0;
+    max_grow = 0;
+    max_forest = 0;
+    max_peel = 0;
+    overflows = 0;
+    counted = 0;
+
+    // Skip the first window, which sees only the layers after the start
+    foreach (model.windows[i]) begin
+      window_stats_t w;
+      int unsigned   ops;
+      if (i == 0) continue;
+      w   = model.windows[i];
+      ops = w.grow_ops + w.forest_ops + w.peel_ops;
+      counted++;
+      overflows += w.overflow;
+      sum_ops += ops;
+      sum_defects += w.defects;
+      sum_members += w.members;
+      sum_steps += w.steps;
+      sum_grow += w.grow_ops;
+      sum_forest += w.forest_ops;
+      sum_peel += w.peel_ops;
+      if (ops > max_ops) max_ops = ops;
+      if (w.defects > max_defects) max_defects = w.defects;
+      if (w.members > max_members) max_members = w.members;
+      if (w.steps > max_steps) max_steps = w.steps;
+      if (w.grow_ops > max_grow) max_grow = w.grow_ops;
+      if (w.forest_ops > max_forest) max_forest = w.forest_ops;
+      if (w.peel_ops > max_peel) max_peel = w.peel_ops;
+    end
+    $display("load: %0d windows of 30 layers, %0d rounds, %0d over capacity", counted, r,
+             overflows);
+    $display("load: quantity          mean    worst");
+    $display("load: defects       %8.1f %8d", sum_defects / counted, max_defects);
+    $display("load: members       %8.1f %8d", sum_members / counted, max_members);
+    $display("load: growth steps  %8.2f %8d", sum_steps / counted, max_steps);
+    $display("load: growth ops    %8.1f %8d", sum_grow / counted, max_grow);
+    $display("load: forest ops    %8.1f %8d", sum_forest / counted, max_forest);
+    $display("load: peeling ops   %8.1f %8d", sum_peel / counted, max_peel);
+    $display("load: edge ops      %8.1f %8d", sum_ops / counted, max_ops);
+  endtask
+
+  initial begin
+    string test;
+    int    seed;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    errors = 0;
+    checks = 0;
+    if (test == "rules" || test == "all") rules_test();
+    if (test == "truth" || test == "all") begin
+      truth_test(3, 2, 4, 400, seed, 0);
+      truth_test(5, 4, 6, 400, seed, 0);
+      truth_test(7, 4, 8, 300, seed, 0);
+    end
+    if (test == "erasures" || test == "all") begin
+      truth_test(5, 4, 6, 400, seed, 1);
+    end
+    if (test == "single" || test == "all") begin
+      single_test(3, 2, 4);
+      single_test(5, 4, 4);
+    end
+    if (test == "load") load_test(200, seed);
+    $display("%s: %0d checks, %0d errors", test, checks, errors);
+    if (errors == 0) $display("PASS model_%s", test);
+    else $display("FAIL model_%s", test);
+    $finish;
+  end
+
+endmodule
