@@ -174,7 +174,8 @@ module lsc_dec_ingest
   assign hold_header = lwr.full || fill >= (CountW + 1)'(StoreLayers) || !buffer_free
       || queue_count_q > (QueuePtrW + 1)'(QueueDepth - 2);
   assign at_header = beat_q == '0;
-  assign ev_tready = ready_en_q && !(at_header && hold_header);
+  // Gate with rst_n too, so the port is low from the first reset cycle on
+  assign ev_tready = rst_n && ready_en_q && !(at_header && hold_header);
   assign accept = ev_tvalid && ev_tready;
   assign frame_end = accept && (ev_tlast || beat_q == BeatW'(EventFrameBeats - 1));
   assign malformed = !(ev_tlast && beat_q == BeatW'(EventFrameBeats - 1));
