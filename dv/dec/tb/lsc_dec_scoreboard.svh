@@ -213,10 +213,9 @@ task automatic pull_predictions();
   while (model.next_frame(beat)) expected_frames.push_back(beat);
 endtask
 
-// Mask frames as the monitor takes them. After a reset the monitor skips
-// beats up to and including the first one with mask_last.
+// Mask frames as the monitor delimits them. The model itself drops the beats
+// up to the first mask_last after a reset.
 beat_t mask_beats[$];
-bit mask_waiting_last;
 int mask_frames_seen;
 
 // Event frames as the event input delimits them
@@ -246,7 +245,6 @@ task automatic model_reset();
   model.reset();
   scoreboard_reset();
   mask_beats.delete();
-  mask_waiting_last = 1'b1;
   event_beats.delete();
   flush_deferred = 1'b0;
   shadow_ctrl = 32'h0000_0404;
@@ -324,22 +322,18 @@ endtask
 always @(posedge clk) begin
   if (rst_n === 1'b1 && model != null) begin
     if (mask_valid === 1'b1) begin
-      if (mask_waiting_last) begin
-        if (mask_last === 1'b1) mask_waiting_last = 1'b0;
-      end else begin
-        mask_beats.push_back(mask_data);
-        if (mask_last === 1'b1) begin
-          mask_frame_t frame;
-          frame.round = mask_beats[0][15:0];
-          frame.mask  = '0;
-          for (int word = 0; word < NumWords && word + 1 < mask_beats.size(); word++)
-          frame.mask[WordBits*word+:WordBits] = mask_beats[word+1];
-          frame.beats = mask_beats.size();
-          model.mask_frame(frame);
-          mask_frames_seen++;
-          mask_beats.delete();
-          pull_predictions();
-        end
+      mask_beats.push_back(mask_data);
+      if (mask_last === 1'b1) begin
+        mask_frame_t frame;
+        frame.round = mask_beats[0][15:0];
+        frame.mask  = '0;
+        for (int word = 0; word < NumWords && word + 1 < mask_beats.size(); word++)
+        frame.mask[WordBits*word+:WordBits] = mask_beats[word+1];
+        frame.beats = mask_beats.size();
+        model.mask_frame(frame);
+        mask_frames_seen++;
+        mask_beats.delete();
+        pull_predictions();
       end
     end
     if (ev_tvalid === 1'b1 && ev_tready === 1'b1) begin

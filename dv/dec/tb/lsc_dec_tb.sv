@@ -158,10 +158,11 @@ module lsc_dec_tb;
 `endif
   endfunction
 
-  // Outputs held low in reset and in the cycle that leaves it
+  // Outputs held low in reset and in the cycle that leaves it. The first edge
+  // is left out, because a synchronous reset has not yet acted before it.
   logic rst_n_last;
   always @(posedge clk) begin
-    if (rst_n !== 1'b1 || rst_n_last !== 1'b1) begin
+    if (cycle > 0 && (rst_n !== 1'b1 || rst_n_last !== 1'b1)) begin
       if (ev_tready !== 1'b0) fail("ev_tready is not low in reset or in the cycle that leaves it");
       if (rec_tvalid !== 1'b0)
         fail("rec_tvalid is not low in reset or in the cycle that leaves it");

@@ -115,12 +115,12 @@ end)
   reg_check(RegOpData, 32'h0);
 
   note("GRAPH_SWAP reads back its round and bank, with bit 31 while pending");
-  reg_write(RegGraphSwap, 32'hFFFE_1234);
+  reg_write(RegGraphSwap, 32'hFFFF_1234);
   reg_check(RegGraphSwap, 32'h8001_1234);
   reg_check(RegStatus, 32'h0000_1000, 32'h0000_1F00);
   wait_cycles(5200);
-  reg_check(RegGraphSwap, 32'h0001_1234, 32'h8001_FFFF);
-  note("the swap waits for a layer of round 0x1234 or later");
+  note("after its check the swap still waits for a layer of round 0x1234 or later");
+  reg_check(RegGraphSwap, 32'h8001_1234);
   reg_check(RegStatus, 32'h0000_1000, 32'h0000_1C00);
   drain_outputs();
 end)
@@ -212,9 +212,9 @@ end)
   reg_write_expect(RegGraphData2, 32'h0, 4'hF, 0);
   reg_check(RegGraphAddr, 32'h0000_0006);
 
-  note("graph writes to the active bank, after the check");
+  note("graph writes to bank 1 after the check, while the swap waits for its round");
   wait_cycles(5200);
-  reg_check(RegStatus, 32'h0000_0000, 32'h0000_1C00);
+  reg_check(RegStatus, 32'h0000_1000, 32'h0000_1C00);
   reg_write(RegGraphAddr, 32'h0000_0400);
   reg_write_expect(RegGraphData2, 32'h0, 4'hF, 1);
   reg_check(RegCntGraphRefused, 32'd2);
