@@ -377,10 +377,8 @@ module lsc_dec_grow
         end
 
         // Report the end of growth and wait for cleanup
-        StFinish: begin
+        StFinish, StHold: begin
           state_q <= StHold;
-        end
-        StHold: begin
           if (clean) begin
             clean_pos_q <= '0;
             state_q <= StClean;

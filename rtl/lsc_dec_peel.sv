@@ -58,6 +58,7 @@ module lsc_dec_peel
   member_count_t  rev_q;
   edge_t          edge_q;
   order_entry_t   node_q;
+  vertex_t                        bfs_vertex_q;
   graph_entry_t   own_entry_q;
   beat_t          beat_q;
   logic           finish_q;
@@ -189,6 +190,7 @@ module lsc_dec_peel
           end
         end
         StBfsVertex: begin
+          bfs_vertex_q <= ord_rdata.vertex;
           state_q <= StBfsFetch;
         end
         StBfsFetch: begin
@@ -298,7 +300,7 @@ module lsc_dec_peel
         ord_addr = tail_q[MemberW-1:0];
         ord_wdata = '{
             vertex: desc.other,
-            owner: fetch.vertex,
+            owner: bfs_vertex_q,
             edge_num: edge_q,
             has_edge: 1'b1,
             from_vertex: 1'b1
@@ -327,7 +329,7 @@ module lsc_dec_peel
 
   // Fetch each vertex taken from the queue
   assign fetch.req = state_q == StBfsVertex;
-  assign fetch.vertex = state_q == StBfsVertex ? ord_rdata.vertex : node_q.vertex;
+  assign fetch.vertex = ord_rdata.vertex;
 
   // Vertex state: reached marks, parities
   always_comb begin
