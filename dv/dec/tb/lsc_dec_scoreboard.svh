@@ -100,12 +100,16 @@ always @(negedge clk) begin
   while (rec_sink.pop(
       data, when
   )) begin
+    record_log.push_back(data);
+    record_log_cycle.push_back(when);
     taken_records.push_back(data);
     taken_record_cycles.push_back(when);
   end
   while (frm_sink.pop(
       data, when
   )) begin
+    frame_log.push_back(data);
+    frame_log_cycle.push_back(when);
     taken_frames.push_back(data);
     taken_frame_cycles.push_back(when);
   end

@@ -207,6 +207,9 @@ module lsc_dec_tb;
     wait (max_cycles > 0);
     wait (cycle >= max_cycles);
     fail($sformatf("watchdog: no end after %0d cycles", max_cycles));
+    note($sformatf("at the watchdog: %0d event beats waiting, ev_tready %b, %0d event and %0d mask frames taken, rec_tvalid %b, frm_tvalid %b",
+                   event_bfm.queued(), ev_tready, event_frames_seen, mask_frames_seen, rec_tvalid,
+                   frm_tvalid));
     end_test();
   end
 
