@@ -83,6 +83,26 @@ package lsc_dec_engine_pkg;
     vert_state_t other_state;
   } edge_desc_t;
 
+  // Spanning forest and peeling steps, also seen by the checker
+  typedef enum logic [3:0] {
+    PeelIdle,
+    PeelClusterRead,
+    PeelClusterCheck,
+    PeelBfsRead,
+    PeelBfsVertex,
+    PeelBfsFetch,
+    PeelBfsEdge,
+    PeelRevRead,
+    PeelRevState,
+    PeelRevParity,
+    PeelRevFlip,
+    PeelEmitCheck,
+    PeelEmitOwn,
+    PeelEmitOther,
+    PeelEmitSend,
+    PeelRevNext
+  } peel_state_e;
+
   // Full test, from the growth of both ends
   function automatic logic edge_full(logic exists, logic zero_weight, logic to_vertex,
                                      grown_t other, grown_t own);

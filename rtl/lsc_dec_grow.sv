@@ -89,8 +89,12 @@ module lsc_dec_grow
   logic           [      BitW-1:0] next_bit;
   vertex_t                         defect_vertex;
   vert_state_t                     walk_state;
-  edge_desc_t                      desc;
-  logic                            full;
+  vertex_t                         other_vertex;
+  cluster_t                        other_cluster;
+  logic           [  NumEdges-1:0] pending;
+  edge_t                           next_edge;
+  logic                            next_to_vertex;
+  logic                            next_member;
   logic                            last_layer;
   logic                            root_found;
   cluster_entry_t                  merged;
@@ -138,11 +142,31 @@ module lsc_dec_grow
   assign last_layer = win_count_t'(offset_q) + 1'b1 >= layers;
   assign walk_state = vstate.rdata[vram_lane(vertex_q)];
   logic unused_walk;
-  assign unused_walk = ^{walk_state.member, walk_state.reached, walk_state.parity};
-  assign desc = fetch.edges[edge_q];
-  assign full = edge_full(
-      desc.exists, desc.zero_weight, desc.to_vertex, desc.other_state.grown, fetch.state.grown
-  );
+  assign unused_walk   = ^{walk_state.member, walk_state.reached, walk_state.parity};
+  assign other_vertex  = fetch.edges[edge_q].other;
+  assign other_cluster = fetch.edges[edge_q].other_state.cluster;
+
+  // Next full edge that needs closing, at most one boundary edge a visit
+  always_comb begin
+    for (int e = 0; e < NumEdges; e++) begin
+      pending[e] = edge_t'(e) >= edge_q && (fetch.edges[e].to_vertex || !bnd_seen_q) && edge_full(
+        fetch.edges[e].exists,
+        fetch.edges[e].zero_weight,
+        fetch.edges[e].to_vertex,
+        fetch.edges[e].other_state.grown,
+        fetch.state.grown
+      );
+    end
+    next_edge = '0;
+    for (int e = NumEdges - 1; e >= 0; e--) begin
+      if (pending[e]) begin
+        next_edge = edge_t'(e);
+      end
+    end
+  end
+
+  assign next_to_vertex = fetch.edges[next_edge].to_vertex;
+  assign next_member = fetch.edges[next_edge].other_state.member;
   assign root_found = ctab.rdata.parent == find_addr_q;
 
   // Merge two roots by rank
@@ -299,18 +323,17 @@ module lsc_dec_grow
 
         // Close over the full edges of the member
         StEdge: begin
-          if (edge_q == edge_t'(NumEdges)) begin
+          if (pending == '0) begin
             pos_q   <= pos_q + 1'b1;
             state_q <= StWalkRead;
-          end else if (!full || (!desc.to_vertex && bnd_seen_q)) begin
-            edge_q <= edge_q + 1'b1;
           end else begin
+            edge_q <= next_edge;
             find_addr_q <= fetch.state.cluster;
             find_second_q <= 1'b0;
             state_q <= StFind;
-            if (!desc.to_vertex) begin
+            if (!next_to_vertex) begin
               action_q <= ActBoundary;
-            end else if (desc.other_state.member) begin
+            end else if (next_member) begin
               action_q <= ActUnion;
             end else begin
               action_q <= ActJoin;
@@ -337,7 +360,7 @@ module lsc_dec_grow
               ActBoundary: state_q <= StBoundary;
               ActJoin: state_q <= StJoin;
               default: begin
-                find_addr_q <= desc.other_state.cluster;
+                find_addr_q <= other_cluster;
                 find_second_q <= 1'b1;
                 state_q <= StFind;
               end
@@ -424,7 +447,7 @@ module lsc_dec_grow
     mem_en = 1'b0;
     mem_we = 1'b0;
     mem_addr = pos_q[MemberW-1:0];
-    mem_wdata = desc.other;
+    mem_wdata = other_vertex;
     case (state_q)
       StLoadBits: begin
         mem_en = bits_q != '0 && clusters_q != cluster_count_t'(MaxDefects);
@@ -499,7 +522,7 @@ module lsc_dec_grow
       StJoin: begin
         vstate.en = count_q != member_count_t'(MaxMembers);
         vstate.we = 1'b1;
-        target = desc.other;
+        target = other_vertex;
         value = '{member: 1'b1, grown: '0, cluster: root_a_q, reached: 1'b0, parity: 1'b0};
       end
       StClean: begin
@@ -559,10 +582,10 @@ module lsc_dec_grow
         ctab.wdata = updated;
       end
       StJoin: begin
-        ctab.en = count_q != member_count_t'(MaxMembers) && desc.other < entry_a_q.min_member;
+        ctab.en = count_q != member_count_t'(MaxMembers) && other_vertex < entry_a_q.min_member;
         ctab.we = 1'b1;
         ctab.addr = root_a_q;
-        updated.min_member = desc.other;
+        updated.min_member = other_vertex;
         ctab.wdata = updated;
       end
       StUnion: begin

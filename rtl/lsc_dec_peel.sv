@@ -21,24 +21,6 @@ module lsc_dec_peel
     lsc_dec_corr_if.peel     corr
 );
 
-  typedef enum logic [3:0] {
-    StIdle,
-    StClusterRead,
-    StClusterCheck,
-    StBfsRead,
-    StBfsVertex,
-    StBfsFetch,
-    StBfsEdge,
-    StRevRead,
-    StRevState,
-    StRevParity,
-    StRevFlip,
-    StEmitCheck,
-    StEmitOwn,
-    StEmitOther,
-    StEmitSend,
-    StRevNext
-  } state_e;
 
   typedef struct packed {
     win_count_t layer;
@@ -51,36 +33,37 @@ module lsc_dec_peel
     slot_t      carry_slot;
   } beat_t;
 
-  state_e         state_q;
-  cluster_count_t id_q;
-  member_count_t  head_q;
-  member_count_t  tail_q;
-  member_count_t  rev_q;
-  edge_t          edge_q;
-  order_entry_t   node_q;
-  vertex_t                        bfs_vertex_q;
-  graph_entry_t   own_entry_q;
-  beat_t          beat_q;
-  logic           finish_q;
+  peel_state_e                   state_q;
+  cluster_count_t                id_q;
+  member_count_t                 head_q;
+  member_count_t                 tail_q;
+  member_count_t                 rev_q;
+  edge_t                         edge_q;
+  order_entry_t                  node_q;
+  vertex_t                       bfs_vertex_q;
+  graph_entry_t                  own_entry_q;
+  beat_t                         beat_q;
+  logic                          finish_q;
 
-  cluster_entry_t root_entry;
-  vertex_t        start_vertex;
-  edge_desc_t     desc;
-  logic           take;
-  logic           node_parity;
-  logic           owner_parity;
-  offset_t        lower;
-  logic           committed;
-  logic           spatial;
-  logic           carry_edge;
-  slot_t          other_slot;
-  label_t         other_label;
-  beat_t          beat;
-  logic           ord_en;
-  logic           ord_we;
-  member_t        ord_addr;
-  order_entry_t   ord_wdata;
-  order_entry_t   ord_rdata;
+  cluster_entry_t                root_entry;
+  vertex_t                       start_vertex;
+  vertex_t                       next_other;
+  logic           [NumEdges-1:0] takes;
+  edge_t                         next_edge;
+  logic                          node_parity;
+  logic                          owner_parity;
+  offset_t                       lower;
+  logic                          committed;
+  logic                          spatial;
+  logic                          carry_edge;
+  slot_t                         other_slot;
+  label_t                        other_label;
+  beat_t                         beat;
+  logic                          ord_en;
+  logic                          ord_we;
+  member_t                       ord_addr;
+  order_entry_t                  ord_wdata;
+  order_entry_t                  ord_rdata;
 
   assign root_entry = ctab.rdata;
   logic unused_root;
@@ -88,10 +71,29 @@ module lsc_dec_peel
   logic unused_entry;
   assign unused_entry = ^{own_entry_q.bnd, own_entry_q.fresh, own_entry_q.valid};
   assign start_vertex = root_entry.touches ? root_entry.bnd_member : root_entry.min_member;
-  assign desc = fetch.edges[edge_q];
-  assign take = edge_full(
-      desc.exists, desc.zero_weight, desc.to_vertex, desc.other_state.grown, fetch.state.grown
-  ) && desc.to_vertex && desc.other_state.member && !desc.other_state.reached;
+  // Lowest full edge of the vertex to a member not yet reached
+  always_comb begin
+    for (int e = 0; e < NumEdges; e++) begin
+      takes[e] = edge_t'(e) >= edge_q && edge_t'(e) != EdgeBoundary &&
+          fetch.edges[e].to_vertex && fetch.edges[e].other_state.member &&
+          !fetch.edges[e].other_state.reached &&
+          edge_full(
+        fetch.edges[e].exists,
+        fetch.edges[e].zero_weight,
+        fetch.edges[e].to_vertex,
+        fetch.edges[e].other_state.grown,
+        fetch.state.grown
+      );
+    end
+    next_edge = '0;
+    for (int e = NumEdges - 1; e >= 0; e--) begin
+      if (takes[e]) begin
+        next_edge = edge_t'(e);
+      end
+    end
+  end
+
+  assign next_other = fetch.edges[next_edge].other;
   assign node_parity = vstate.rdata[vram_lane(node_q.vertex)].parity;
   assign owner_parity = vstate.rdata[vram_lane(node_q.owner)].parity;
   assign lower = node_q.edge_num == EdgeDown ? node_q.owner.offset - 1'b1 : node_q.owner.offset;
@@ -127,8 +129,8 @@ module lsc_dec_peel
   always_comb begin
     seam_t  own_seam;
     label_t own_bnd_label;
-    own_seam = state_q == StEmitOwn ? gvert.entry.seam : own_entry_q.seam;
-    own_bnd_label = state_q == StEmitOwn ? gvert.entry.bnd_label : own_entry_q.bnd_label;
+    own_seam = state_q == PeelEmitOwn ? gvert.entry.seam : own_entry_q.seam;
+    own_bnd_label = state_q == PeelEmitOwn ? gvert.entry.bnd_label : own_entry_q.bnd_label;
     beat = '0;
     beat.layer = win_count_t'(lower);
     beat.seam_a_valid = bank_valid_of[lower];
@@ -148,123 +150,121 @@ module lsc_dec_peel
   // Forest of each root, then peeling in reverse order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q  <= StIdle;
+      state_q  <= PeelIdle;
       finish_q <= 1'b0;
     end else begin
       finish_q <= 1'b0;
       case (state_q)
-        StIdle: begin
+        PeelIdle: begin
           if (start) begin
             id_q <= '0;
-            state_q <= StClusterRead;
+            state_q <= PeelClusterRead;
           end
         end
 
         // Take each root in turn
-        StClusterRead: begin
+        PeelClusterRead: begin
           if (id_q == clusters) begin
             finish_q <= 1'b1;
-            state_q  <= StIdle;
+            state_q  <= PeelIdle;
           end else begin
-            state_q <= StClusterCheck;
+            state_q <= PeelClusterCheck;
           end
         end
-        StClusterCheck: begin
+        PeelClusterCheck: begin
           if (root_entry.parent != cluster_t'(id_q)) begin
             id_q <= id_q + 1'b1;
-            state_q <= StClusterRead;
+            state_q <= PeelClusterRead;
           end else begin
             head_q  <= '0;
             tail_q  <= member_count_t'(1);
-            state_q <= StBfsRead;
+            state_q <= PeelBfsRead;
           end
         end
 
         // Breadth-first tree over full edges
-        StBfsRead: begin
+        PeelBfsRead: begin
           if (head_q == tail_q) begin
             rev_q   <= tail_q - 1'b1;
-            state_q <= StRevRead;
+            state_q <= PeelRevRead;
           end else begin
-            state_q <= StBfsVertex;
+            state_q <= PeelBfsVertex;
           end
         end
-        StBfsVertex: begin
+        PeelBfsVertex: begin
           bfs_vertex_q <= ord_rdata.vertex;
-          state_q <= StBfsFetch;
+          state_q <= PeelBfsFetch;
         end
-        StBfsFetch: begin
+        PeelBfsFetch: begin
           if (fetch.done) begin
             edge_q  <= '0;
-            state_q <= StBfsEdge;
+            state_q <= PeelBfsEdge;
           end
         end
-        StBfsEdge: begin
-          if (edge_q == EdgeBoundary) begin
+        PeelBfsEdge: begin
+          if (takes == '0) begin
             head_q  <= head_q + 1'b1;
-            state_q <= StBfsRead;
+            state_q <= PeelBfsRead;
           end else begin
-            if (take) begin
-              tail_q <= tail_q + 1'b1;
-            end
-            edge_q <= edge_q + 1'b1;
+            tail_q <= tail_q + 1'b1;
+            edge_q <= next_edge + 1'b1;
           end
         end
 
         // Peel from the last vertex reached back to the root
-        StRevRead: begin
-          state_q <= StRevState;
+        PeelRevRead: begin
+          state_q <= PeelRevState;
         end
-        StRevState: begin
+        PeelRevState: begin
           node_q  <= ord_rdata;
-          state_q <= StRevParity;
+          state_q <= PeelRevParity;
         end
-        StRevParity: begin
+        PeelRevParity: begin
           if (node_parity && node_q.has_edge) begin
-            state_q <= node_q.from_vertex ? StRevFlip : StEmitCheck;
+            state_q <= node_q.from_vertex ? PeelRevFlip : PeelEmitCheck;
           end else begin
-            state_q <= StRevNext;
+            state_q <= PeelRevNext;
           end
         end
-        StRevFlip: begin
-          state_q <= StEmitCheck;
+        PeelRevFlip: begin
+          state_q <= PeelEmitCheck;
         end
 
         // Send the edge if its lower end is committed
-        StEmitCheck: begin
-          state_q <= committed ? StEmitOwn : StRevNext;
+        PeelEmitCheck: begin
+          state_q <= committed ? PeelEmitOwn : PeelRevNext;
         end
-        StEmitOwn: begin
+        PeelEmitOwn: begin
           own_entry_q <= gvert.entry;
           if (spatial) begin
-            state_q <= StEmitOther;
+            state_q <= PeelEmitOther;
           end else begin
             beat_q  <= beat;
-            state_q <= StEmitSend;
+            state_q <= PeelEmitSend;
           end
         end
-        StEmitOther: begin
+        PeelEmitOther: begin
           beat_q  <= beat;
-          state_q <= StEmitSend;
+          state_q <= PeelEmitSend;
         end
-        StEmitSend: begin
+        PeelEmitSend: begin
           if (corr.ready) begin
-            state_q <= StRevNext;
+            state_q <= PeelRevNext;
           end
         end
 
-        StRevNext: begin
+        PeelRevNext: begin
           if (rev_q == '0) begin
             id_q <= id_q + 1'b1;
-            state_q <= StClusterRead;
+            state_q <= PeelClusterRead;
           end else begin
             rev_q   <= rev_q - 1'b1;
-            state_q <= StRevRead;
+            state_q <= PeelRevRead;
           end
         end
 
         default: begin
-          state_q <= StIdle;
+          state_q <= PeelIdle;
         end
       endcase
     end
@@ -279,7 +279,7 @@ module lsc_dec_peel
     ord_addr = head_q[MemberW-1:0];
     ord_wdata = '0;
     case (state_q)
-      StClusterCheck: begin
+      PeelClusterCheck: begin
         ord_en = root_entry.parent == cluster_t'(id_q);
         ord_we = 1'b1;
         ord_addr = '0;
@@ -291,22 +291,22 @@ module lsc_dec_peel
             from_vertex: 1'b0
         };
       end
-      StBfsRead: begin
+      PeelBfsRead: begin
         ord_en = head_q != tail_q;
       end
-      StBfsEdge: begin
-        ord_en = edge_q != EdgeBoundary && take;
+      PeelBfsEdge: begin
+        ord_en = takes != '0;
         ord_we = 1'b1;
         ord_addr = tail_q[MemberW-1:0];
         ord_wdata = '{
-            vertex: desc.other,
+            vertex: next_other,
             owner: bfs_vertex_q,
-            edge_num: edge_q,
+            edge_num: next_edge,
             has_edge: 1'b1,
             from_vertex: 1'b1
         };
       end
-      StRevRead: begin
+      PeelRevRead: begin
         ord_en   = 1'b1;
         ord_addr = rev_q[MemberW-1:0];
       end
@@ -328,7 +328,7 @@ module lsc_dec_peel
   );
 
   // Fetch each vertex taken from the queue
-  assign fetch.req = state_q == StBfsVertex;
+  assign fetch.req = state_q == PeelBfsVertex;
   assign fetch.vertex = ord_rdata.vertex;
 
   // Vertex state: reached marks, parities
@@ -342,29 +342,29 @@ module lsc_dec_peel
     vstate.en = 1'b0;
     vstate.we = 1'b0;
     case (state_q)
-      StClusterCheck: begin
+      PeelClusterCheck: begin
         vstate.en = root_entry.parent == cluster_t'(id_q);
         vstate.we = 1'b1;
         target = start_vertex;
         value.reached = 1'b1;
         fields.reached = 1'b1;
       end
-      StBfsEdge: begin
-        vstate.en = edge_q != EdgeBoundary && take;
+      PeelBfsEdge: begin
+        vstate.en = takes != '0;
         vstate.we = 1'b1;
-        target = desc.other;
+        target = next_other;
         value.reached = 1'b1;
         fields.reached = 1'b1;
       end
-      StRevState: begin
+      PeelRevState: begin
         vstate.en = 1'b1;
         target = ord_rdata.vertex;
       end
-      StRevParity: begin
+      PeelRevParity: begin
         vstate.en = node_parity && node_q.has_edge && node_q.from_vertex;
         target = node_q.owner;
       end
-      StRevFlip: begin
+      PeelRevFlip: begin
         vstate.en = 1'b1;
         vstate.we = 1'b1;
         target = node_q.owner;
@@ -379,7 +379,7 @@ module lsc_dec_peel
   end
 
   // Cluster table reads
-  assign ctab.en = state_q == StClusterRead && id_q != clusters;
+  assign ctab.en = state_q == PeelClusterRead && id_q != clusters;
   assign ctab.we = 1'b0;
   assign ctab.addr = cluster_t'(id_q);
   assign ctab.wdata = '0;
@@ -389,9 +389,9 @@ module lsc_dec_peel
     gvert.rd_en   = 1'b0;
     gvert.rd_bank = bank_of[lower];
     gvert.rd_slot = node_q.owner.slot;
-    if (state_q == StEmitCheck) begin
+    if (state_q == PeelEmitCheck) begin
       gvert.rd_en = committed;
-    end else if (state_q == StEmitOwn) begin
+    end else if (state_q == PeelEmitOwn) begin
       gvert.rd_en   = spatial;
       gvert.rd_bank = bank_of[node_q.owner.offset];
       gvert.rd_slot = gvert.entry.neighbor[node_q.edge_num[1:0]].slot;
@@ -399,7 +399,7 @@ module lsc_dec_peel
   end
 
   // Correction edges
-  assign corr.valid = state_q == StEmitSend;
+  assign corr.valid = state_q == PeelEmitSend;
   assign corr.layer = beat_q.layer;
   assign corr.seam_a_valid = beat_q.seam_a_valid;
   assign corr.seam_a = beat_q.seam_a;

@@ -548,6 +548,16 @@ module lsc_dec_engine_tb;
   endtask
 
   int debug = 0;
+  int eng_cycles[8];
+  int grow_cycles[32];
+  int peel_cycles[16];
+  always @(posedge clk) begin
+    if (rst_n && u_dut.state_q != 0 && u_dut.state_q != 1) begin
+      eng_cycles[u_dut.state_q]++;
+      if (u_dut.state_q == 3) grow_cycles[u_dut.u_grow.state_q]++;
+      if (u_dut.state_q == 4) peel_cycles[u_dut.u_peel.state_q]++;
+    end
+  end
   always @(posedge clk) begin
     if (debug > 0 && rst_n) begin
       $display("%t eng %0d grow %0d peel %0d fetch %0d ps %b pd %b", $time, u_dut.state_q,
@@ -643,6 +653,11 @@ module lsc_dec_engine_tb;
       run_window($sformatf("heavy %0d", t));
     end
 
+    if ($test$plusargs("profile")) begin
+      foreach (eng_cycles[k]) $display("engine state %0d: %0d", k, eng_cycles[k]);
+      foreach (grow_cycles[k]) if (grow_cycles[k] > 0) $display("grow state %0d: %0d", k, grow_cycles[k]);
+      foreach (peel_cycles[k]) if (peel_cycles[k] > 0) $display("peel state %0d: %0d", k, peel_cycles[k]);
+    end
     $display("engine: %0d errors, longest window %0d cycles", errors, max_cycles);
     if (errors != 0) $error("engine: FAILED");
     else $display("engine: PASSED");
