@@ -9,6 +9,8 @@ module lsc_dec_model_tests;
 
   int errors;
   int checks;
+  int only;
+  bit verbose;
 
   function automatic void check(bit ok, string message);
     checks++;
@@ -162,8 +164,10 @@ module lsc_dec_model_tests;
       lsc_dec_model  model;
       int            errors_before;
       if (m >= tile.mechanisms.size() && !tile.used[m-tile.mechanisms.size()]) continue;
+      if (only >= 0 && only != m) continue;
       source = new(tile, m + 1);
-      model  = new();
+      model = new();
+      model.verbose = verbose;
       load_tile(model, tile);
       void'(model.ctrl_write(commit, buffer));
       model.op_write(8'd1, 5'd1, 1'b1);
@@ -357,8 +361,10 @@ module lsc_dec_model_tests;
     int    seed;
     if (!$value$plusargs("test=%s", test)) test = "all";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    errors = 0;
-    checks = 0;
+    if (!$value$plusargs("only=%d", only)) only = -1;
+    verbose = $test$plusargs("verbose");
+    errors  = 0;
+    checks  = 0;
     if (test == "rules" || test == "all") rules_test();
     if (test == "truth" || test == "all") begin
       truth_test(3, 2, 4, 400, seed, 0);
