@@ -14,3 +14,4 @@ rtl/lsc_dec_peel.sv
 rtl/lsc_dec_engine.sv
 -f rtl/lsc_dec_sram_models.f
 dv/dec/unit/lsc_dec_engine_tb.sv
+rtl/checkers/lsc_dec_engine_checker.sv
