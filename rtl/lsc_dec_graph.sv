@@ -58,7 +58,10 @@ module lsc_dec_graph
   logic                                            ram_rd_en         [NumBanks];
   pair_t                                           ram_rd_addr       [NumBanks];
   pair_word_t                                      ram_rd_data       [NumBanks];
-  stored_entry_t                                   write_entry;
+  logic                                            host_valid_q;
+  logic                                            host_bank_q;
+  slot_t                                           host_slot_q;
+  stored_entry_t                                   host_entry_q;
   stored_entry_t                                   entry_mask;
   stored_entry_t                                   edge_mask;
 
@@ -197,14 +200,33 @@ module lsc_dec_graph
       .asym       (gwr.asym)
   );
 
-  // Place a written entry in its half of the pair word
-  always_comb begin
-    write_entry = '0;
-    write_entry.neighbor = gwr.wr_entry.neighbor;
-    write_entry.bnd_label = gwr.wr_entry.bnd_label;
-    write_entry.seam = gwr.wr_entry.seam;
-    write_entry.bnd = gwr.wr_entry.bnd;
+  // Write an entry into the RAMs a cycle after the register unit sends it,
+  // which keeps the bus decode off the RAMs' write ports. Its bank is out of
+  // use, so nothing reads the entry in that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_valid_q <= 1'b0;
+    end else begin
+      host_valid_q <= gwr.wr_valid;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (gwr.wr_valid) begin
+      host_bank_q <= gwr.wr_bank;
+      host_slot_q <= gwr.wr_slot;
+      host_entry_q <= '{
+          edge_ok: '0,
+          neighbor: gwr.wr_entry.neighbor,
+          bnd_label: gwr.wr_entry.bnd_label,
+          seam: gwr.wr_entry.seam,
+          bnd: gwr.wr_entry.bnd
+      };
+    end
+  end
+
+  // Mask the entry fields and the edge fields of one slot
+  always_comb begin
     entry_mask = '1;
     entry_mask.edge_ok = '0;
 
@@ -220,7 +242,7 @@ module lsc_dec_graph
     logic vert_read;
     logic check_read;
 
-    assign host_write  = gwr.wr_valid && gwr.wr_bank == 1'(b);
+    assign host_write  = host_valid_q && host_bank_q == 1'(b);
     assign check_write = check_wr_en && check_bank == 1'(b);
     assign vert_read   = gvert.rd_en && gvert.rd_bank == 1'(b);
     assign check_read  = check_rd_en && check_bank == 1'(b);
@@ -235,10 +257,10 @@ module lsc_dec_graph
         ram_wr_mask[b][h] = edge_mask;
       end
       if (host_write) begin
-        ram_wr_addr[b] = gwr.wr_slot[SlotW-1:1];
-        ram_wr_data[b] = {PairSlots{write_entry}};
+        ram_wr_addr[b] = host_slot_q[SlotW-1:1];
+        ram_wr_data[b] = {PairSlots{host_entry_q}};
         ram_wr_mask[b] = '0;
-        ram_wr_mask[b][gwr.wr_slot[0]] = entry_mask;
+        ram_wr_mask[b][host_slot_q[0]] = entry_mask;
       end
 
       ram_rd_en[b]   = rst_n && (vert_read || check_read);
@@ -284,13 +306,13 @@ module lsc_dec_graph
   end
 
   // Keep the seam numbers of each 64-slot word in one RAM row
-  assign seam_wr_en   = rst_n && gwr.wr_valid;
-  assign seam_wr_addr = {gwr.wr_bank, gwr.wr_slot[SlotW-1:BitW]};
-  assign seam_wr_data = {WordBits{gwr.wr_entry.seam}};
+  assign seam_wr_en   = rst_n && host_valid_q;
+  assign seam_wr_addr = {host_bank_q, host_slot_q[SlotW-1:BitW]};
+  assign seam_wr_data = {WordBits{host_entry_q.seam}};
 
   always_comb begin
     for (int i = 0; i < WordBits; i++) begin
-      seam_wr_mask[SeamW*i+:SeamW] = {SeamW{gwr.wr_slot[BitW-1:0] == BitW'(i)}};
+      seam_wr_mask[SeamW*i+:SeamW] = {SeamW{host_slot_q[BitW-1:0] == BitW'(i)}};
     end
   end
 

@@ -47,15 +47,15 @@ module lsc_dec_graph_check
     slot_t [Listings-1:0] slot;
   } record_entry_t;
 
-  // Read in flight, answered in the next cycle
+  // Read waiting for the port, then in flight until the next cycle
   typedef struct packed {
     logic             own;
+    logic [PairW-1:0] pair;
     logic             neighbor;
     record_t          record;
     logic [ListW-1:0] listing;
     logic [HalfW-1:0] half;
     slot_t            origin;
-    logic             target_valid;
   } read_tag_t;
 
   logic                           running_q;
@@ -65,8 +65,12 @@ module lsc_dec_graph_check
   record_ptr_t                    alloc_q;
   record_ptr_t                    issue_q;
   record_ptr_t                    retire_q;
-  record_entry_t                  record_q       [Records];
+  record_entry_t                  record_q        [Records];
+  read_tag_t                      request_q;
   read_tag_t                      tag_q;
+  logic                           result_valid_q;
+  logic          [     PairW-1:0] result_pair_q;
+  listing_mask_t                  result_edge_q;
   logic          [  BacklogW-1:0] backlog_q;
 
   // Issue
@@ -78,8 +82,11 @@ module lsc_dec_graph_check
   logic          [     ListW-1:0] issue_listing;
   listing_mask_t                  issue_bit;
   slot_t                          issue_target;
-  logic                           issue_neighbor;
-  logic                           issue_own;
+  logic                           request_live;
+  logic                           issue;
+  logic                           select_free;
+  logic                           select_neighbor;
+  logic                           select_own;
   logic                           records_full;
   logic                           pairs_left;
   listing_mask_t                  need_after;
@@ -118,14 +125,20 @@ module lsc_dec_graph_check
 
   assign issue_bit = listing_mask_t'(1) << issue_listing;
   assign issue_target = record_q[issue_index].slot[issue_listing];
-  assign issue_neighbor = running_q && port_free && issue_ready;
-  assign issue_own = running_q && port_free && !issue_ready && !records_full && pairs_left;
 
-  assign need_after = record_q[issue_index].need & ~(issue_neighbor ? issue_bit : '0);
+  // Choose each read a cycle before it goes to the RAM, which keeps the
+  // choice off the RAM's address and the write port logic behind it
+  assign request_live = request_q.own || request_q.neighbor;
+  assign issue = running_q && request_live && port_free;
+  assign select_free = running_q && !start && (!request_live || issue);
+  assign select_neighbor = select_free && issue_ready;
+  assign select_own = select_free && !issue_ready && !records_full && pairs_left;
+
+  assign need_after = record_q[issue_index].need & ~(select_neighbor ? issue_bit : '0);
   assign issue_advance = running_q && issue_live && need_after == '0;
 
-  assign rd_en = issue_neighbor || issue_own;
-  assign rd_pair = issue_neighbor ? issue_target[SlotW-1:HalfW] : next_pair_q[PairW-1:0];
+  assign rd_en = issue;
+  assign rd_pair = request_q.pair;
   assign bank = bank_q;
 
   // Judge the listings that need no reverse read as the pair arrives
@@ -161,66 +174,80 @@ module lsc_dec_graph_check
   end
 
   // Retire the oldest pair once its last reverse read has returned
-  assign retire_ready = retire_q != issue_q && !(tag_q.neighbor && tag_q.record == retire_index);
+  assign retire_ready = running_q && !start && retire_q != issue_q
+      && !(request_q.neighbor && request_q.record == retire_index)
+      && !(tag_q.neighbor && tag_q.record == retire_index);
   assign retire_asym = record_q[retire_index].present & ~record_q[retire_index].edge_found;
   assign retire_count = (ListW + 1)'($countones(retire_asym));
 
-  assign wr_en = running_q && retire_ready;
-  assign wr_pair = record_q[retire_index].pair;
+  // Write each result a cycle after its retire, for the same reason as the
+  // read. The bank stays in use until its check ends, so nothing reads the
+  // result before it is written.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= retire_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_ready) begin
+      result_pair_q <= record_q[retire_index].pair;
+      result_edge_q <= record_q[retire_index].edge_found;
+    end
+  end
+
+  assign wr_en   = result_valid_q;
+  assign wr_pair = result_pair_q;
 
   always_comb begin
     for (int k = 0; k < Listings; k++) begin
-      wr_edge_ok[k/NumNeighbors][k%NumNeighbors] = record_q[retire_index].edge_found[k];
+      wr_edge_ok[k/NumNeighbors][k%NumNeighbors] = result_edge_q[k];
     end
   end
 
   // Step the check
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
+    if (!rst_n || start) begin
+      running_q <= rst_n;
       done_q <= 1'b0;
-      bank_q <= 1'b0;
       next_pair_q <= '0;
       alloc_q <= '0;
       issue_q <= '0;
       retire_q <= '0;
-      tag_q <= '0;
-      for (int r = 0; r < Records; r++) begin
-        record_q[r].filled <= 1'b0;
-      end
-    end else if (start) begin
-      running_q <= 1'b1;
-      done_q <= 1'b0;
-      bank_q <= start_bank;
-      next_pair_q <= '0;
-      alloc_q <= '0;
-      issue_q <= '0;
-      retire_q <= '0;
+      request_q <= '0;
       tag_q <= '0;
       for (int r = 0; r < Records; r++) begin
         record_q[r].filled <= 1'b0;
       end
     end else if (running_q) begin
-      tag_q <= '0;
+      tag_q <= issue ? request_q : '0;
+      if (issue) begin
+        request_q <= '0;
+      end
 
       // Reserve a record for the pair read
-      if (issue_own) begin
+      if (select_own) begin
         record_q[alloc_index].pair <= next_pair_q[PairW-1:0];
         record_q[alloc_index].filled <= 1'b0;
         alloc_q <= alloc_q + 1'b1;
         next_pair_q <= next_pair_q + 1'b1;
-        tag_q.own <= 1'b1;
-        tag_q.record <= alloc_index;
+        request_q <= '0;
+        request_q.own <= 1'b1;
+        request_q.pair <= next_pair_q[PairW-1:0];
+        request_q.record <= alloc_index;
       end
 
       // Ask for the entry of a listed slot
-      if (issue_neighbor) begin
-        tag_q.neighbor <= 1'b1;
-        tag_q.record <= issue_index;
-        tag_q.listing <= issue_listing;
-        tag_q.half <= issue_target[HalfW-1:0];
-        tag_q.origin <= {record_q[issue_index].pair, HalfW'(issue_listing / NumNeighbors)};
-        tag_q.target_valid <= valid[issue_target];
+      if (select_neighbor) begin
+        request_q.own <= 1'b0;
+        request_q.neighbor <= 1'b1;
+        request_q.pair <= issue_target[SlotW-1:HalfW];
+        request_q.record <= issue_index;
+        request_q.listing <= issue_listing;
+        request_q.half <= issue_target[HalfW-1:0];
+        request_q.origin <= {record_q[issue_index].pair, HalfW'(issue_listing / NumNeighbors)};
       end
       if (issue_live) begin
         record_q[issue_index].need <= need_after;
@@ -239,7 +266,7 @@ module lsc_dec_graph_check
       end
 
       // Note an edge found by a reverse read
-      if (tag_q.neighbor && tag_q.target_valid && reverse_found) begin
+      if (tag_q.neighbor && valid[{tag_q.pair, tag_q.half}] && reverse_found) begin
         record_q[tag_q.record].edge_found[tag_q.listing] <= 1'b1;
       end
 
@@ -254,15 +281,24 @@ module lsc_dec_graph_check
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_q <= 1'b0;
+    end else if (start) begin
+      bank_q <= start_bank;
+    end
+  end
+
   assign done   = done_q;
-  assign finish = running_q && !pairs_left && retire_q == alloc_q;
+  assign finish = running_q && !start && !pairs_left && retire_q == alloc_q;
 
   // Pulse once for each listing that is not an edge
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       backlog_q <= '0;
     end else begin
-      backlog_q <= backlog_q - BacklogW'(backlog_q != '0) + (wr_en ? BacklogW'(retire_count) : '0);
+      backlog_q <= backlog_q - BacklogW'(backlog_q != '0)
+          + (retire_ready ? BacklogW'(retire_count) : '0);
     end
   end
 
