@@ -4,7 +4,7 @@ module lsc_dec_engine_tb;
   import lsc_dec_pkg::*;
 
   localparam int GridSide = 32;
-  localparam int Watchdog = 400_000;
+  localparam int Watchdog = 8_000_000;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -80,6 +80,8 @@ module lsc_dec_engine_tb;
   int          errors;
   longint      total_cycles;
   int          max_cycles;
+  int          carry_beats;
+  int          total_beats;
 
   always @(posedge clk) begin
     if (rst_n && corr.valid && corr.ready) begin
@@ -104,7 +106,7 @@ module lsc_dec_engine_tb;
   endfunction
 
   // Graph: a grid of slots, two banks with their own labels and seams
-  task automatic build_graph(int seed_mix);
+  task automatic build_graph(bit with_boundary);
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int s = 0; s < NumSlots; s++) begin
         entries[bank][s] = '0;
@@ -115,11 +117,11 @@ module lsc_dec_engine_tb;
       bit valid;
       x = s % GridSide;
       y = s / GridSide;
-      valid = $urandom_range(99) < 95;
+      valid = !with_boundary || $urandom_range(99) < 95;
       for (int bank = 0; bank < NumBanks; bank++) begin
         entries[bank][s].valid = valid;
         entries[bank][s].fresh = 1'b0;
-        entries[bank][s].bnd = x == 0 || x == GridSide - 1 || $urandom_range(99) < 3;
+        entries[bank][s].bnd = with_boundary && (x == 0 || x == GridSide - 1 || $urandom_range(99) < 3);
         entries[bank][s].seam = $urandom_range(99) < 30 ? seam_t'($urandom_range(3)) : '0;
         entries[bank][s].bnd_label = $urandom_range(1) ? label_t'({1'b1, 4'($urandom)}) : '0;
       end
@@ -195,10 +197,11 @@ module lsc_dec_engine_tb;
       lost = $urandom_range(99) < 4;
       bank = $urandom_range(1);
       bank_of[o] = bank;
-      bvalid[o] = 1'b1;
+      bvalid[o] = $urandom_range(99) >= 3;
       for (int s = 0; s < NumSlots; s++) begin
         msk[o][s] = entries[bank][s].valid ? $urandom_range(99) < 97 : $urandom_range(99) < 10;
-        det[o][s] = msk[o][s] && entries[bank][s].valid && $urandom_range(99) >= fresh_percent;
+        det[o][s] = bvalid[o] && msk[o][s] && entries[bank][s].valid &&
+            $urandom_range(99) >= fresh_percent;
         val[o][s] = 1'b0;
       end
       for (int k = 0; k < NumWords; k++) begin
@@ -207,7 +210,7 @@ module lsc_dec_engine_tb;
       metas[(base + o) % StoreLayers] = '0;
       metas[(base + o) % StoreLayers].lost = lost;
       metas[(base + o) % StoreLayers].bank = bank;
-      metas[(base + o) % StoreLayers].bank_valid = 1'b1;
+      metas[(base + o) % StoreLayers].bank_valid = bvalid[o];
       for (int k = 0; k < NumWords; k++) begin
         metas[(base + o) % StoreLayers].erased[k] = ers[o][k] && !lost;
       end
@@ -597,6 +600,8 @@ module lsc_dec_engine_tb;
     total_cycles += cycles;
     if (cycles > max_cycles) max_cycles = cycles;
     seen.sort();
+    foreach (seen[k]) carry_beats += seen[k][23];
+    total_beats += seen.size();
     expected.sort();
     if (got_overflow != expect_overflow) begin
       $error("%s: overflow %0d, expected %0d", name, got_overflow, expect_overflow);
@@ -619,6 +624,8 @@ module lsc_dec_engine_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    carry_beats = 0;
+    total_beats = 0;
     total_cycles = 0;
     max_cycles = 0;
     ready_percent = 70;
@@ -628,7 +635,7 @@ module lsc_dec_engine_tb;
     win.layers = '0;
     win.commit_layers = '0;
     win.carry = '0;
-    build_graph(seed);
+    build_graph(1'b1);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     $display("engine: clearing the vertex state after reset");
@@ -658,6 +665,37 @@ module lsc_dec_engine_tb;
       foreach (grow_cycles[k]) if (grow_cycles[k] > 0) $display("grow state %0d: %0d", k, grow_cycles[k]);
       foreach (peel_cycles[k]) if (peel_cycles[k] > 0) $display("peel state %0d: %0d", k, peel_cycles[k]);
     end
+    // One defect far from any boundary
+    build_graph(1'b0);
+    for (int t = 0; t < 2; t++) begin
+      build_window(t == 0 ? 8 : 32, t == 0 ? 4 : 16, 0, 0, 0, 0);
+      for (int o = 0; o < layers; o++) begin
+        for (int k = 0; k < NumWords; k++) ers[o][k] = 1'b0;
+        metas[(base + o) % StoreLayers].erased = '0;
+        metas[(base + o) % StoreLayers].lost = 1'b0;
+      end
+      for (int o = 0; o < layers; o++) begin
+        int r;
+        r = (base + o) % StoreLayers;
+        bvalid[o] = 1'b1;
+        metas[r].bank_valid = 1'b1;
+        for (int s = 0; s < NumSlots; s++) begin
+          det[o][s] = 1'b1;
+          msk[o][s] = 1'b1;
+          val[o][s] = o == 0 && s == 16 * GridSide + 16;
+        end
+        for (int k = 0; k < NumWords; k++) begin
+          rows[r][k].mask = '1;
+          rows[r][k].detector = '1;
+          rows[r][k].defect = '0;
+          for (int b = 0; b < WordBits; b++) rows[r][k].defect[b] = val[o][k*WordBits+b];
+          metas[r].defect_words[k] = |rows[r][k].defect;
+        end
+      end
+      run_window($sformatf("lone %0d", t));
+    end
+
+    $display("engine: %0d correction edges, %0d with a carried defect", total_beats, carry_beats);
     $display("engine: %0d errors, longest window %0d cycles", errors, max_cycles);
     if (errors != 0) $error("engine: FAILED");
     else $display("engine: PASSED");
