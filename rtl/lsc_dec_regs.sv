@@ -130,7 +130,13 @@ module lsc_dec_regs
   logic                               read;
   logic            [            31:0] byte_mask;
   logic            [            31:0] old_value;
-  logic            [            31:0] new_value;
+  logic            [            31:0] irq_enable_new;
+  logic            [            31:0] graph_data_new   [          3];
+  logic            [            31:0] op_addr_new;
+  logic            [            31:0] ctrl_bytes;
+  logic            [            31:0] graph_addr_bytes;
+  logic            [            31:0] graph_swap_bytes;
+  logic            [            31:0] op_data_bytes;
   logic                               read_only;
   logic                               range_error;
   logic                               refused;
@@ -145,13 +151,13 @@ module lsc_dec_regs
   logic                               irq_q;
   logic                               graph_bank_q;
   slot_t                              graph_slot_q;
-  logic            [            31:0] graph_data_q   [          3];
+  logic            [            31:0] graph_data_q     [          3];
   logic                               swap_bank_q;
   round_t                             swap_round_q;
   op_id_t                             op_addr_q;
-  op_entry_t                          op_table_q     [     NumOps];
-  count_t                             counter_q      [NumCounters];
-  logic                               counter_inc    [NumCounters];
+  op_entry_t                          op_table_q       [     NumOps];
+  count_t                             counter_q        [NumCounters];
+  logic                               counter_inc      [NumCounters];
   count_t                             max_decode_q;
   logic            [   NumCauses-1:0] causes;
 
@@ -208,9 +214,12 @@ module lsc_dec_regs
     end
   end
 
+  // Leave rst_n out of the access itself, which keeps the reset tree off the
+  // write paths. Every register reset wins over a write, and so do the
+  // registers of the other units that the write pulses reach.
   assign pready = ready_q && rst_n;
   assign setup  = psel && !penable;
-  assign access = psel && penable && pready;
+  assign access = psel && penable && ready_q;
   assign write  = access && request_write;
   assign read   = access && !request_write;
 
@@ -298,26 +307,41 @@ module lsc_dec_regs
     endcase
   end
 
-  // Merge the written bytes, then keep only the fields of the register
-  assign new_value = (old_value & ~byte_mask) | (wdata & byte_mask);
+  // Merge the written bytes into each register
+  function automatic logic [31:0] merge_bytes(input logic [31:0] current, input logic [31:0] data,
+                                              input logic [31:0] mask);
+    return (current & ~mask) | (data & mask);
+  endfunction
 
   always_comb begin
+    ctrl_bytes = merge_bytes(ctrl_cur, wdata, byte_mask);
     ctrl_new = '0;
-    ctrl_new.commit_layers = new_value[4:0];
-    ctrl_new.buffer_layers = new_value[12:8];
+    ctrl_new.commit_layers = ctrl_bytes[4:0];
+    ctrl_new.buffer_layers = ctrl_bytes[12:8];
     ctrl_new.flush = strb[2] && wdata[16];
 
+    irq_enable_new = merge_bytes(32'(irq_enable_q), wdata, byte_mask);
+
+    graph_addr_bytes = merge_bytes(graph_addr_cur, wdata, byte_mask);
     graph_addr_new = '0;
-    graph_addr_new.slot = new_value[SlotW-1:0];
-    graph_addr_new.bank = new_value[SlotW];
+    graph_addr_new.slot = graph_addr_bytes[SlotW-1:0];
+    graph_addr_new.bank = graph_addr_bytes[SlotW];
 
+    for (int w = 0; w < 3; w++) begin
+      graph_data_new[w] = merge_bytes(graph_data_q[w], wdata, byte_mask);
+    end
+
+    graph_swap_bytes = merge_bytes(graph_swap_cur, wdata, byte_mask);
     graph_swap_new = '0;
-    graph_swap_new.round = new_value[RoundW-1:0];
-    graph_swap_new.bank = new_value[RoundW];
+    graph_swap_new.round = graph_swap_bytes[RoundW-1:0];
+    graph_swap_new.bank = graph_swap_bytes[RoundW];
 
+    op_addr_new = merge_bytes(32'(op_addr_q), wdata, byte_mask);
+
+    op_data_bytes = merge_bytes(op_data_cur, wdata, byte_mask);
     op_data_new = '0;
-    op_data_new.seam = new_value[SeamW-1:0];
-    op_data_new.opens = new_value[8];
+    op_data_new.seam = op_data_bytes[SeamW-1:0];
+    op_data_new.opens = op_data_bytes[8];
   end
 
   assign ctrl_sum = CtrlSumW'(ctrl_new.commit_layers) + CtrlSumW'(ctrl_new.buffer_layers);
@@ -342,7 +366,7 @@ module lsc_dec_regs
   assign error = reg_sel == RegNone || (write && (read_only || range_error)) || refused;
   assign write_ok = write && !error;
 
-  assign pslverr = access && error;
+  assign pslverr = access && error && rst_n;
   assign prdata = read && !error ? old_value : '0;
 
   // Control registers
@@ -363,22 +387,22 @@ module lsc_dec_regs
           commit_q <= ctrl_new.commit_layers;
           buffer_q <= ctrl_new.buffer_layers;
         end
-        RegIrqEnable: irq_enable_q <= new_value[NumCauses-1:0];
+        RegIrqEnable: irq_enable_q <= irq_enable_new[NumCauses-1:0];
         RegGraphAddr: begin
           graph_bank_q <= graph_addr_new.bank;
           graph_slot_q <= graph_addr_new.slot;
         end
-        RegGraphData0: graph_data_q[0] <= new_value & GraphData0Mask;
-        RegGraphData1: graph_data_q[1] <= new_value;
+        RegGraphData0: graph_data_q[0] <= graph_data_new[0] & GraphData0Mask;
+        RegGraphData1: graph_data_q[1] <= graph_data_new[1];
         RegGraphData2: begin
-          graph_data_q[2] <= new_value;
+          graph_data_q[2] <= graph_data_new[2];
           graph_slot_q <= graph_slot_q + 1'b1;
         end
         RegGraphSwap: begin
           swap_bank_q  <= graph_swap_new.bank;
           swap_round_q <= graph_swap_new.round;
         end
-        RegOpAddr: op_addr_q <= new_value[OpIdW-1:0];
+        RegOpAddr: op_addr_q <= op_addr_new[OpIdW-1:0];
         RegOpData: op_addr_q <= op_addr_q + 1'b1;
         default: ;
       endcase
@@ -391,7 +415,7 @@ module lsc_dec_regs
   assign cfg.flush = write_ok && reg_sel == RegCtrl && ctrl_new.flush;
 
   // Graph entry write, words 0 and 1 from their registers and word 2 as written
-  assign neighbor_words = {new_value, graph_data_q[1]};
+  assign neighbor_words = {graph_data_new[2], graph_data_q[1]};
 
   always_comb begin
     gwr.wr_entry = '0;
@@ -488,6 +512,19 @@ module lsc_dec_regs
 
   // Unused inputs and reserved fields
   logic unused;
-  assign unused = ^{pprot, counter_offset, ctrl_new, graph_addr_new, graph_swap_new, op_data_new};
+  assign unused = ^{
+      pprot,
+      counter_offset,
+      ctrl_new,
+      graph_addr_new,
+      graph_swap_new,
+      op_data_new,
+      irq_enable_new,
+      op_addr_new,
+      ctrl_bytes,
+      graph_addr_bytes,
+      graph_swap_bytes,
+      op_data_bytes
+  };
 
 endmodule
