@@ -147,13 +147,23 @@ task automatic drain_outputs(input int limit_cycles = 20000);
   end
   repeat (4) @(posedge clk);
   scoreboard_compare();
-  if (expected_records.size() > 0 || expected_frames.size() > 0)
+  if (expected_records.size() > 0 || expected_frames.size() > 0) begin
+    logic [31:0] status;
     fail($sformatf(
          "after %0d cycles, %0d records and %0d frame beats predicted are still missing",
          waited,
          expected_records.size(),
          expected_frames.size()
          ));
+    reg_read(AddrStatus, status);
+    note($sformatf(
+         "STATUS %08h: %0d layers stored, window running %b, flush pending %b",
+         status,
+         status[6:0],
+         status[8],
+         status[9]
+         ));
+  end
 endtask
 
 task automatic scoreboard_final();

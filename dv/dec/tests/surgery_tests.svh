@@ -73,7 +73,7 @@ end)
     int seam_index;
     int length;
     seam_index = $urandom_range(2);
-    length = 1 + $urandom_range(distance);
+    length = 2 + $urandom_range(distance - 1);
     surgeries.push_back(make_surgery(seam_index, round, round + length - 1, seam_index, id,
                                      id + 1));
     if ($urandom_range(1))

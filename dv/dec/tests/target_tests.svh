@@ -49,6 +49,7 @@ task automatic latency_run(int commit, int buffer);
   int late;
   int checked;
   int rounds;
+  logic [31:0] worst_window;
   rounds = 120;
   for (int round = 'h10; round < 'h10 + rounds; round++)
     listings.push_back('{round: round, ctx: round % 4, id: 1 + round % 250, seam: 1,
@@ -70,6 +71,8 @@ task automatic latency_run(int commit, int buffer);
       worst_slack = deadline - record_log_cycle[index];
     if (record_log_cycle[index] > deadline) late++;
   end
+  reg_read(RegMaxDecode, worst_window);
+  note($sformatf("MAX_DECODE %0d cycles against a round of 64 cycles", worst_window));
   add_target($sformatf(
              "target record latency, C %0d B %0d: %0d of %0d records late, least slack %0d cycles before the end of round r + W + C + 1, %s",
              commit,

@@ -1,0 +1,228 @@
+=================
+Decoder test plan
+=================
+
+The decoder's top-level testbench (``dv/dec/tb``, top module ``lsc_dec_tb``)
+drives one ``lsc_dec_top`` through its flat ports. Bus-functional models
+drive the APB host, the mask stream and the event stream, and two sinks take
+the record and frame streams with random backpressure. A reference model,
+written from the interface specification, is fed from monitors at the ports:
+it sees every mask frame and every event frame as the decoder delimits them,
+and every register write that it needs, in the order in which they complete.
+A scoreboard compares every record and every frame beat that the decoder
+sends with the model's prediction, in order. Tests compare the counters and
+``IRQ_STATUS`` with the model when a run ends.
+
+The stimulus comes from a tile builder and an error injection that keeps the
+truth. The builder places rotated surface-code patches of distance 3 to 15 and
+the seams between them on the 1,024 slots and writes the graph table. The
+error injection forms each round's mask and event frames as the controller
+would, with data errors, measurement errors, erased words and lost rounds that
+it draws or that a test names, and it records the true time-like flip of every
+listed operation and the true observable flips. Where a test keeps the error
+weight of every patch at most (d-1)/2 within any window, it also requires
+every record and the XOR of all frame beats to agree with that truth.
+
+Every draw comes from ``$urandom`` on the seed of the run, so a test name and a
+seed repeat a run exactly.
+
+Running the tests
+=================
+
+``make test BLOCK=dec`` runs every line of ``dv/dec/tests/tests.list``, a test
+name and a seed a line, in the simulator and in Verilator. A test that fails
+and stays in the suite is listed with its reason in
+``dv/dec/tests/known_issues.list``, and its failure does not fail the target.
+
+To run one test by hand, give the simulator ``-f rtl/lsc_dec_sram_models.f
+-f rtl/lsc_dec.f -f rtl/lsc_dec_checkers.f -f dv/lsc_dec_tb.f``, the top
+module ``lsc_dec_tb`` and the plusargs ``+test=NAME`` and ``+seed=N``. Each
+test prints its progress with the cycle number and ends with ``PASS NAME`` or
+``FAIL NAME``. A cycle watchdog ends a hung test with ``FAIL`` and prints the
+state of the streams. ``keeps_up`` takes ``+rounds=N`` to run fewer rounds
+while you debug.
+
+Checks in every test
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Rule of the interface specification
+   * - Every record and frame beat equals the model's, in order, and none is
+       missing or extra when the test ends
+     - Records, Frame beats, The decoding problem
+   * - A record or frame beat that is offered stays offered and unchanged
+       until it is taken
+     - Ports (stream handshake)
+   * - ``ev_tready``, ``rec_tvalid``, ``frm_tvalid``, ``pready`` and ``irq``
+       are low in reset and in the cycle that leaves it, and known outside it
+     - Reset
+   * - Every access completes with no wait state, a ``GRAPH_DATA`` read within
+       4 cycles
+     - Registers
+   * - ``pslverr`` of every ``CTRL`` and ``GRAPH_DATA2`` write equals the
+       model's range check and in-use rule
+     - Registers, Swaps
+
+Tests
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - What it checks
+     - Specification rule
+   * - ``regs_reset_values``
+     - Reset value of every register, ``pslverr`` on unlisted and unaligned
+       offsets, nothing changed by them
+     - Registers
+   * - ``regs_access``
+     - Read-write fields and reserved bits, ``CTRL`` over its range,
+       ``FLUSH`` reading 0, ``GRAPH_DATA2`` stepping the slot within its bank,
+       ``OP_DATA`` stepping ``OP_ADDR``, ``GRAPH_SWAP`` pending bit and
+       ``STATUS`` while a swap waits for its round
+     - Registers, Graph window, Operation table, Swaps
+   * - ``regs_strobes``
+     - Writes byte by byte, and a strobed byte that makes ``CTRL`` illegal
+     - Registers
+   * - ``regs_errors``
+     - ``CTRL`` out of range, writes to read-only registers, unlisted
+       offsets, ``GRAPH_DATA2`` to a bank named by a pending swap, refusals
+       counted in ``CNT_GRAPH_REFUSED`` with the graph cause and leaving
+       ``GRAPH_ADDR`` unchanged
+     - Registers, Swaps
+   * - ``regs_irq``
+     - ``IRQ_STATUS`` write-one-to-clear, ``IRQ_ENABLE``, ``irq`` one cycle
+       after a change, and a cause raised one edge before, at and after the
+       access edge of its clearing write
+     - Interrupts
+   * - ``graph_write_swap``
+     - A second bank written under traffic and swapped in at a named round,
+       ``STATUS`` before and after, decoding with the bank each layer
+       recorded
+     - Swaps, The decoding problem
+   * - ``graph_second_swap_refused``
+     - A swap request replaced while pending, refused writes to the active
+       bank, to a pending bank and to a bank that stored layers still name,
+       and an accepted write once the last of them is released
+     - Swaps
+   * - ``graph_asymmetric_listings``
+     - Asymmetric, self, repeated and invalid-slot listings counted once each
+       in ``CNT_ASYM`` by the check, and left out of decoding
+     - Graph table, Swaps
+   * - ``memory_d3_quiet``, ``memory_mixed_sparse``, ``memory_weight_bound``
+     - Memory on one to three patches of distance 3 to 11 with errors of weight
+       at most (d-1)/2 per patch and window, against the model and the truth
+     - The decoding problem
+   * - ``memory_d15_four_noise``, ``memory_random``
+     - Four distance-15 patches at 0.1% noise, and random tiles of one to four
+       patches on random ``C`` and ``B`` with stream gaps and backpressure,
+       against the model, with the agreement with the truth printed
+     - The decoding problem, Flow control
+   * - ``merge_split_zz``, ``merge_split_xx``, ``merge_split_zz_d9``,
+       ``merge_split_xx_d7``
+     - Merges and splits over a ZZ or an XX seam, with a measure listed in
+       a merged round, against the model and the truth
+     - Operations and frame, Detectors
+   * - ``surgery_random``
+     - Random merges, splits and measures over three seams of four patches
+     - Operations and frame
+   * - ``erasures``
+     - Erased words in many rounds
+     - Edges
+   * - ``lost_rounds``
+     - Lost rounds, one alone and two in a row
+     - Detectors
+   * - ``event_without_mask``
+     - Event frames whose mask frame was never sent, stored as lost with the
+       previous mask and counted in ``CNT_NO_MASK``
+     - Event frames
+   * - ``malformed_event_frames``
+     - Frames of 9, 21 and 1 beats and one with no ``ev_tlast``, delimited,
+       counted and stored as lost
+     - Event frames
+   * - ``malformed_mask_frames``, ``mask_frames_ahead``
+     - Mask frames of 16, 18 and 2 beats, and a fifth kept mask frame,
+       dropped and counted in ``CNT_MASK_DROP``
+     - Mask frames
+   * - ``round_gap``, ``session_change``
+     - A missing round and a new session number, each flushing what is stored
+       and counted in ``CNT_FLUSH``
+     - Gaps and sessions
+   * - ``ctrl_flush``
+     - ``CTRL.FLUSH`` after single rounds and twice in a row
+     - Gaps and sessions, Sliding window
+   * - ``window_over_capacity``
+     - Windows over capacity at 3% noise on four distance-15 patches
+     - Capacity
+   * - ``operation_seam_zero``
+     - Operations whose table seam is 0, with and without opens
+     - Operations and frame
+   * - ``window_c1_b0``, ``window_c16_b0``, ``window_c1_b16``,
+       ``window_c16_b16``, ``window_c7_b3``, ``window_resize``
+     - ``C`` and ``B`` at the ends of their ranges, ``B = 0`` and
+       ``W = 32``, and a change of ``CTRL`` between two runs
+     - Sliding window
+   * - ``outputs_stalled``
+     - Record and frame outputs held off until the layer store fills and
+       ``ev_tready`` falls, with the mask stream running on
+     - Flow control
+   * - ``reset_under_traffic``, ``reset_one_cycle``
+     - A reset of the decoder alone during an event frame, with a window
+       running, then a register read, a mask beat, an event header and both
+       ready lines in the first cycle after it, and the graph written again
+       under traffic
+     - Reset
+   * - ``record_latency``, ``record_latency_c16_b16``,
+       ``record_latency_c1_b0``
+     - Every record by the end of round ``r + W + C + 1``, one operation
+       listed every round, frames every 64 cycles
+     - Latency
+   * - ``keeps_up``
+     - Four distance-15 patches at 0.1% noise on ``C = B = 15`` for 20,000
+       rounds every 64 cycles: ``ev_tready`` never held, the worst window
+       against ``C`` x 64 = 960 cycles from ``MAX_DECODE``, and the agreement
+       of the records and frame with the truth
+     - Flow control, Registers
+
+Design review cases
+===================
+
+Each serious case of the decoder's design review has a test that fails
+without its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 30 35
+
+   * - Failing case of the review
+     - Test
+     - What the test requires
+   * - A lost round on a quiet memory of four distance-15 patches gives
+       false defects
+     - ``lost_round_quiet_memory``
+     - No record or frame flip, against the truth
+   * - A slot with ``FRESH`` clear enters the mask again after a measure, and
+       two data errors before its first measured round leave one defect
+     - ``patch_prepared_again``, ``patch_prepared_again_late_errors``
+     - Records and frame equal to the truth for the weight-2 error
+   * - A merge that starts in the round after a split on the same seam
+     - ``remerge_after_split_zz``, ``remerge_after_split_xx``
+     - Every merge and split outcome equal to the truth
+   * - A context that moves between seams every d + 1 rounds
+     - ``context_moves_between_seams``
+     - Outcomes equal to the truth with no graph write or refusal
+   * - A reset of the decoder alone, or a full layer store, stalls the mask
+       stream
+     - ``mask_stream_never_stalls``, ``outputs_stalled``,
+       ``reset_under_traffic``
+     - Mask frames after the reset and during the full store taken or
+       dropped as the model predicts
+   * - An erased word zeroes both time edges of its vertex
+     - ``erased_word_edge_up``
+     - Records and frame equal to the model next to erased words
