@@ -359,9 +359,11 @@ module lsc_dec_model_tests;
   initial begin
     string test;
     int    seed;
+    int    windows;
     if (!$value$plusargs("test=%s", test)) test = "all";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("only=%d", only)) only = -1;
+    if (!$value$plusargs("windows=%d", windows)) windows = 201;
     verbose = $test$plusargs("verbose");
     errors  = 0;
     checks  = 0;
@@ -378,7 +380,7 @@ module lsc_dec_model_tests;
       single_test(3, 2, 4);
       single_test(5, 4, 4);
     end
-    if (test == "load") load_test(200, seed);
+    if (test == "load") load_test(windows, seed);
     $display("%s: %0d checks, %0d errors", test, checks, errors);
     if (errors == 0) $display("PASS model_%s", test);
     else $display("FAIL model_%s", test);
