@@ -84,12 +84,13 @@ package lsc_dec_engine_pkg;
   } edge_desc_t;
 
   // Spanning forest and peeling steps, also seen by the checker
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     PeelIdle,
     PeelClusterRead,
     PeelClusterCheck,
     PeelBfsRead,
     PeelBfsVertex,
+    PeelBfsRequest,
     PeelBfsFetch,
     PeelBfsEdge,
     PeelRevRead,

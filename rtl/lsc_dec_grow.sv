@@ -34,6 +34,7 @@ module lsc_dec_grow
     StWalkRead,
     StWalkVertex,
     StWalkGrow,
+    StWalkDecide,
     StWalkRequest,
     StWalkFetch,
     StEdge,
@@ -89,12 +90,16 @@ module lsc_dec_grow
   logic           [      BitW-1:0] next_bit;
   vertex_t                         defect_vertex;
   vert_state_t                     walk_state;
-  vertex_t                         other_vertex;
-  cluster_t                        other_cluster;
+  vertex_t                         other_vertex_q;
+  cluster_t                        other_cluster_q;
   logic           [  NumEdges-1:0] pending;
   edge_t                           next_edge;
   logic                            next_to_vertex;
   logic                            next_member;
+  vertex_t                         next_other;
+  cluster_t                        next_cluster;
+  logic                            walk_grows_q;
+  grown_t                          walk_grown_q;
   logic                            last_layer;
   logic                            root_found;
   cluster_entry_t                  merged;
@@ -142,9 +147,7 @@ module lsc_dec_grow
   assign last_layer = win_count_t'(offset_q) + 1'b1 >= layers;
   assign walk_state = vstate.rdata[vram_lane(vertex_q)];
   logic unused_walk;
-  assign unused_walk   = ^{walk_state.member, walk_state.reached, walk_state.parity};
-  assign other_vertex  = fetch.edges[edge_q].other;
-  assign other_cluster = fetch.edges[edge_q].other_state.cluster;
+  assign unused_walk = ^{walk_state.member, walk_state.reached, walk_state.parity};
 
   // Next full edge that needs closing, at most one boundary edge a visit
   always_comb begin
@@ -158,15 +161,21 @@ module lsc_dec_grow
       );
     end
     next_edge = '0;
+    next_to_vertex = 1'b0;
+    next_member = 1'b0;
+    next_other = '0;
+    next_cluster = '0;
     for (int e = NumEdges - 1; e >= 0; e--) begin
       if (pending[e]) begin
         next_edge = edge_t'(e);
+        next_to_vertex = fetch.edges[e].to_vertex;
+        next_member = fetch.edges[e].other_state.member;
+        next_other = fetch.edges[e].other;
+        next_cluster = fetch.edges[e].other_state.cluster;
       end
     end
   end
 
-  assign next_to_vertex = fetch.edges[next_edge].to_vertex;
-  assign next_member = fetch.edges[next_edge].other_state.member;
   assign root_found = ctab.rdata.parent == find_addr_q;
 
   // Merge two roots by rank
@@ -302,8 +311,12 @@ module lsc_dec_grow
           state_q  <= StWalkGrow;
         end
         StWalkGrow: begin
-          if (pos_q < walk_end_q &&
-              (!grow_q[walk_state.cluster] || walk_state.grown == GrownFull)) begin
+          walk_grows_q <= pos_q < walk_end_q && grow_q[walk_state.cluster];
+          walk_grown_q <= walk_state.grown;
+          state_q <= StWalkDecide;
+        end
+        StWalkDecide: begin
+          if (pos_q < walk_end_q && (!walk_grows_q || walk_grown_q == GrownFull)) begin
             pos_q   <= pos_q + 1'b1;
             state_q <= StWalkRead;
           end else begin
@@ -328,6 +341,8 @@ module lsc_dec_grow
             state_q <= StWalkRead;
           end else begin
             edge_q <= next_edge;
+            other_vertex_q <= next_other;
+            other_cluster_q <= next_cluster;
             find_addr_q <= fetch.state.cluster;
             find_second_q <= 1'b0;
             state_q <= StFind;
@@ -360,7 +375,7 @@ module lsc_dec_grow
               ActBoundary: state_q <= StBoundary;
               ActJoin: state_q <= StJoin;
               default: begin
-                find_addr_q <= other_cluster;
+                find_addr_q <= other_cluster_q;
                 find_second_q <= 1'b1;
                 state_q <= StFind;
               end
@@ -447,7 +462,7 @@ module lsc_dec_grow
     mem_en = 1'b0;
     mem_we = 1'b0;
     mem_addr = pos_q[MemberW-1:0];
-    mem_wdata = other_vertex;
+    mem_wdata = other_vertex_q;
     case (state_q)
       StLoadBits: begin
         mem_en = bits_q != '0 && clusters_q != cluster_count_t'(MaxDefects);
@@ -511,18 +526,17 @@ module lsc_dec_grow
         vstate.en = 1'b1;
         target = mem_rdata;
       end
-      StWalkGrow: begin
-        vstate.en = pos_q < walk_end_q && grow_q[walk_state.cluster] &&
-            walk_state.grown != GrownFull;
+      StWalkDecide: begin
+        vstate.en = walk_grows_q && walk_grown_q != GrownFull;
         vstate.we = 1'b1;
-        value.grown = walk_state.grown + 1'b1;
+        value.grown = walk_grown_q + 1'b1;
         fields = '0;
         fields.grown = '1;
       end
       StJoin: begin
         vstate.en = count_q != member_count_t'(MaxMembers);
         vstate.we = 1'b1;
-        target = other_vertex;
+        target = other_vertex_q;
         value = '{member: 1'b1, grown: '0, cluster: root_a_q, reached: 1'b0, parity: 1'b0};
       end
       StClean: begin
@@ -582,10 +596,10 @@ module lsc_dec_grow
         ctab.wdata = updated;
       end
       StJoin: begin
-        ctab.en = count_q != member_count_t'(MaxMembers) && other_vertex < entry_a_q.min_member;
+        ctab.en = count_q != member_count_t'(MaxMembers) && other_vertex_q < entry_a_q.min_member;
         ctab.we = 1'b1;
         ctab.addr = root_a_q;
-        updated.min_member = other_vertex;
+        updated.min_member = other_vertex_q;
         ctab.wdata = updated;
       end
       StUnion: begin

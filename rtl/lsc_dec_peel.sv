@@ -85,15 +85,16 @@ module lsc_dec_peel
         fetch.state.grown
       );
     end
-    next_edge = '0;
+    next_edge  = '0;
+    next_other = '0;
     for (int e = NumEdges - 1; e >= 0; e--) begin
       if (takes[e]) begin
-        next_edge = edge_t'(e);
+        next_edge  = edge_t'(e);
+        next_other = fetch.edges[e].other;
       end
     end
   end
 
-  assign next_other = fetch.edges[next_edge].other;
   assign node_parity = vstate.rdata[vram_lane(node_q.vertex)].parity;
   assign owner_parity = vstate.rdata[vram_lane(node_q.owner)].parity;
   assign lower = node_q.edge_num == EdgeDown ? node_q.owner.offset - 1'b1 : node_q.owner.offset;
@@ -193,6 +194,9 @@ module lsc_dec_peel
         end
         PeelBfsVertex: begin
           bfs_vertex_q <= ord_rdata.vertex;
+          state_q <= PeelBfsRequest;
+        end
+        PeelBfsRequest: begin
           state_q <= PeelBfsFetch;
         end
         PeelBfsFetch: begin
@@ -328,8 +332,8 @@ module lsc_dec_peel
   );
 
   // Fetch each vertex taken from the queue
-  assign fetch.req = state_q == PeelBfsVertex;
-  assign fetch.vertex = ord_rdata.vertex;
+  assign fetch.req = state_q == PeelBfsRequest;
+  assign fetch.vertex = bfs_vertex_q;
 
   // Vertex state: reached marks, parities
   always_comb begin
