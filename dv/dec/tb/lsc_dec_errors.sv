@@ -98,7 +98,8 @@ package lsc_dec_errors_pkg;
       ops[ctx].seam = seam;
       ops[ctx].opens = opens;
       if (opens && seam != 0)
-        for (int s = 0; s < NumSlots; s++) if (tile.slot_seam[s] == seam) value[s] = draw_below(2);
+        for (int s = 0; s < NumSlots; s++)
+        if (tile.slot_seam[s] == seam) value[s] = draw_below(2) != 0;
     endfunction
 
     // Flip data error mechanism m in this layer

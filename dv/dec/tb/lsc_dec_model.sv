@@ -182,15 +182,15 @@ package lsc_dec_model_pkg;
       int unsigned target;
       bit          reverse;
       entry  = entry_of(1, bank, slot);
-      target = entry.neighbor[index].slot;
+      target = int'(entry.neighbor[index].slot);
       if (target == slot) return 0;
       other = entry_of(1, bank, target);
       if (!entry.valid || !other.valid) return 0;
       for (int j = 0; j < index; j++)
-      if (entry.neighbor[j].present && entry.neighbor[j].slot == target) return 0;
+      if (entry.neighbor[j].present && int'(entry.neighbor[j].slot) == target) return 0;
       reverse = 0;
       for (int j = 0; j < NumNeighbors; j++)
-      if (other.neighbor[j].present && other.neighbor[j].slot == slot) reverse = 1;
+      if (other.neighbor[j].present && int'(other.neighbor[j].slot) == slot) reverse = 1;
       return reverse;
     endfunction
 
@@ -319,7 +319,7 @@ package lsc_dec_model_pkg;
       if (malformed) count(CntMalformed, CauseFrame);
 
       // Gap or session change
-      if (frame_seen && (frame.round != round_t'(previous_round + 1) ||
+      if (frame_seen && (frame.round != round_t'(previous_round + 16'd1) ||
                          frame.session != previous_session)) begin
         count(CntFlush, CauseFlush);
         flush();
@@ -433,7 +433,7 @@ package lsc_dec_model_pkg;
           if (!entry.neighbor[number].present) return 0;
           if (!bank_edge_ok[store[offset].bank][slot][number] || !store[offset].bank_valid)
             return 0;
-          neighbor = entry.neighbor[number].slot;
+          neighbor = int'(entry.neighbor[number].slot);
           key = edge_key(
               EdgeSpatial,
               offset,
@@ -480,7 +480,7 @@ package lsc_dec_model_pkg;
       case (number)
         0, 1, 2, 3: begin
           corr.kind  = EdgeSpatial;
-          corr.other = entry.neighbor[number].slot;
+          corr.other = int'(entry.neighbor[number].slot);
         end
         4: begin
           corr.kind  = EdgeTime;
@@ -494,7 +494,7 @@ package lsc_dec_model_pkg;
 
     function bit edge_full(int key, int weight);
       if (weight == 0) return 1;
-      return growth.exists(key) && growth[key] >= weight;
+      return growth.exists(key) && int'(growth[key]) >= weight;
     endfunction
 
     // Union-find
@@ -536,11 +536,11 @@ package lsc_dec_model_pkg;
       if (vertex_defect[v]) cluster_defects[find(cluster_vertex)]++;
     endfunction
 
-    // Closure: follow full edges from the vertices in the queue
-    function void closure(ref int queue[$]);
-      while (queue.size() > 0) begin
+    // Closure: follow full edges from the vertices in the pending
+    function void closure(ref int pending[$]);
+      while (pending.size() > 0) begin
         int v, offset, slot;
-        v = queue.pop_front();
+        v = pending.pop_front();
         offset = v / NumSlots;
         slot = v % NumSlots;
         for (int e = 0; e < NumEdges; e++) begin
@@ -551,7 +551,7 @@ package lsc_dec_model_pkg;
           if (other < 0) cluster_touch[find(v)] = 1;
           else if (!member[other]) begin
             join_cluster(other, v);
-            queue.push_back(other);
+            pending.push_back(other);
           end else unite(v, other);
         end
       end
@@ -563,7 +563,7 @@ package lsc_dec_model_pkg;
 
     // Growth with closure; returns 1 when the window is over capacity
     function bit grow(ref window_stats_t stats);
-      int queue[$];
+      int pending[$];
       growth.delete();
       edge_ops = 0;
       member_count = 0;
@@ -582,9 +582,9 @@ package lsc_dec_model_pkg;
         member_count++;
         member_list.push_back(v);
         cluster_defects[v] = 1;
-        queue.push_back(v);
+        pending.push_back(v);
       end
-      closure(queue);
+      closure(pending);
 
       stats.steps = 0;
       forever begin
@@ -616,7 +616,7 @@ package lsc_dec_model_pkg;
             edge_ops++;
             if (edge_full(key, weight)) continue;
             growth[key] = growth.exists(key) ? growth[key] + 1 : 1;
-            if (growth[key] >= weight) begin
+            if (int'(growth[key]) >= weight) begin
               growth[key] = byte'(weight);
               grown.push_back(growing[i]);
             end
@@ -624,8 +624,8 @@ package lsc_dec_model_pkg;
         end
 
         // Closure from the members whose edges became full
-        queue = grown;
-        closure(queue);
+        pending = grown;
+        closure(pending);
       end
       stats.grow_ops = edge_ops;
       return member_count > MaxMembers;
@@ -652,7 +652,7 @@ package lsc_dec_model_pkg;
         int order[$];
         int parent_edge[int];
         int parent_vertex[int];
-        int queue[$];
+        int pending[$];
         v = sorted[index];
         root = find(v);
         if (done_cluster.exists(root)) continue;
@@ -690,10 +690,10 @@ package lsc_dec_model_pkg;
         parent_edge[start] = start_edge;
         parent_vertex[start] = -1;
         order.push_back(start);
-        queue.push_back(start);
-        while (queue.size() > 0) begin
+        pending.push_back(start);
+        while (pending.size() > 0) begin
           int u, offset, slot;
-          u = queue.pop_front();
+          u = pending.pop_front();
           offset = u / NumSlots;
           slot = u % NumSlots;
           for (int e = 0; e < NumEdges; e++) begin
@@ -706,7 +706,7 @@ package lsc_dec_model_pkg;
             parent_edge[other] = e;
             parent_vertex[other] = u;
             order.push_back(other);
-            queue.push_back(other);
+            pending.push_back(other);
           end
         end
 
@@ -735,11 +735,11 @@ package lsc_dec_model_pkg;
     function void edge_seams(correction_t corr, output int seam_a, output int seam_b);
       graph_entry_t entry;
       entry  = vertex_entry(corr.layer, corr.slot);
-      seam_a = entry.seam;
+      seam_a = int'(entry.seam);
       seam_b = 0;
       if (corr.kind == EdgeSpatial) begin
         entry  = vertex_entry(corr.layer, corr.other);
-        seam_b = entry.seam;
+        seam_b = int'(entry.seam);
       end
     endfunction
 
@@ -756,7 +756,7 @@ package lsc_dec_model_pkg;
       upper = corr.slot < corr.other ? corr.other : corr.slot;
       entry = vertex_entry(corr.layer, lower);
       for (int i = 0; i < NumNeighbors; i++)
-      if (entry.neighbor[i].present && entry.neighbor[i].slot == upper)
+      if (entry.neighbor[i].present && int'(entry.neighbor[i].slot) == upper)
         return entry.neighbor[i].label;
       return '0;
     endfunction
@@ -772,7 +772,7 @@ package lsc_dec_model_pkg;
           int seam;
           bit flip;
           if (!store[o].listed[c]) continue;
-          seam = op_table[store[o].op[c]].seam;
+          seam = int'(op_table[store[o].op[c]].seam);
           flip = 0;
           if (seam == 0) count(CntNoSeam, CauseOperation);
           else if (!overflow)

@@ -372,6 +372,7 @@ module lsc_dec_model_tests;
       truth_test(3, 2, 4, 400, seed, 0);
       truth_test(5, 4, 6, 400, seed, 0);
       truth_test(7, 4, 8, 300, seed, 0);
+      truth_test(15, 15, 15, 300, seed, 0);
     end
     if (test == "erasures" || test == "all") begin
       truth_test(5, 4, 6, 400, seed, 1);
