@@ -95,6 +95,7 @@ package lsc_dec_engine_pkg;
     PeelBfsEdge,
     PeelRevRead,
     PeelRevState,
+    PeelRevLoad,
     PeelRevParity,
     PeelRevFlip,
     PeelEmitCheck,

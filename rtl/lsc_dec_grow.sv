@@ -34,6 +34,7 @@ module lsc_dec_grow
     StWalkRead,
     StWalkVertex,
     StWalkGrow,
+    StWalkLookup,
     StWalkDecide,
     StWalkRequest,
     StWalkFetch,
@@ -99,6 +100,8 @@ module lsc_dec_grow
   vertex_t                         next_other;
   cluster_t                        next_cluster;
   logic                            walk_grows_q;
+  cluster_t                        walk_cluster_q;
+  logic                            walk_in_step_q;
   grown_t                          walk_grown_q;
   logic                            last_layer;
   logic                            root_found;
@@ -311,12 +314,17 @@ module lsc_dec_grow
           state_q  <= StWalkGrow;
         end
         StWalkGrow: begin
-          walk_grows_q <= pos_q < walk_end_q && grow_q[walk_state.cluster];
+          walk_cluster_q <= walk_state.cluster;
           walk_grown_q <= walk_state.grown;
+          walk_in_step_q <= pos_q < walk_end_q;
+          state_q <= StWalkLookup;
+        end
+        StWalkLookup: begin
+          walk_grows_q <= walk_in_step_q && grow_q[walk_cluster_q];
           state_q <= StWalkDecide;
         end
         StWalkDecide: begin
-          if (pos_q < walk_end_q && (!walk_grows_q || walk_grown_q == GrownFull)) begin
+          if (walk_in_step_q && (!walk_grows_q || walk_grown_q == GrownFull)) begin
             pos_q   <= pos_q + 1'b1;
             state_q <= StWalkRead;
           end else begin

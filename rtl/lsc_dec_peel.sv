@@ -221,6 +221,9 @@ module lsc_dec_peel
         end
         PeelRevState: begin
           node_q  <= ord_rdata;
+          state_q <= PeelRevLoad;
+        end
+        PeelRevLoad: begin
           state_q <= PeelRevParity;
         end
         PeelRevParity: begin
@@ -360,9 +363,8 @@ module lsc_dec_peel
         value.reached = 1'b1;
         fields.reached = 1'b1;
       end
-      PeelRevState: begin
+      PeelRevLoad: begin
         vstate.en = 1'b1;
-        target = ord_rdata.vertex;
       end
       PeelRevParity: begin
         vstate.en = node_parity && node_q.has_edge && node_q.from_vertex;
