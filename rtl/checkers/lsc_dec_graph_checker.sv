@@ -38,6 +38,11 @@ module lsc_dec_graph_checker
   localparam logic [2:0] RecordSpan = 3'(Records);
 
   logic [ElapsedW-1:0] running_cycles;
+  logic [         2:0] records_held;
+  logic [         2:0] records_issued;
+
+  assign records_held   = record_alloc - record_retire;
+  assign records_issued = record_issue - record_retire;
 
   // Write only banks out of use
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !bank_in_use[wr_bank])
@@ -62,8 +67,8 @@ module lsc_dec_graph_checker
 
   // Keep the check's records in order and within their count
   assert property (@(posedge clk) disable iff (!rst_n)
-      3'(record_alloc - record_retire) <= RecordSpan
-      && 3'(record_issue - record_retire) <= 3'(record_alloc - record_retire))
+      records_held <= RecordSpan
+      && records_issued <= records_held)
   else $error("dec graph: check records out of order");
 
   // Give the engine the entry RAM and let the check wait
@@ -123,7 +128,7 @@ module lsc_dec_graph_checker
       check_finish && running_cycles >= ElapsedW'(SwapCheckCycles));
 
   c_records_full :
-  cover property (@(posedge clk) disable iff (!rst_n) 3'(record_alloc - record_retire) == RecordSpan);
+  cover property (@(posedge clk) disable iff (!rst_n) records_held == RecordSpan);
 
   c_both_banks_in_use :
   cover property (@(posedge clk) disable iff (!rst_n) bank_in_use == '1);

@@ -70,7 +70,7 @@ module lsc_dec_regs_tb;
   end
 
   // Note the entries written into the graph
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (gwr.wr_valid) begin
       graph_writes <= graph_writes + 1;
       last_entry   <= gwr.wr_entry;
