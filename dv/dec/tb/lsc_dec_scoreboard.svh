@@ -136,22 +136,32 @@ task automatic scoreboard_reset();
   record_deadline.delete();
 endtask
 
-// Wait until every predicted beat has been taken, or the cycle limit passes
-task automatic drain_outputs(input int limit_cycles = 20000);
+// Wait until every predicted beat has been taken, for as long as the decoder
+// keeps sending: limit_cycles without a new beat ends the wait
+task automatic drain_outputs(input int limit_cycles = 30000);
   int waited;
+  int idle;
+  longint taken_before;
   waited = 0;
+  idle = 0;
+  taken_before = rec_sink.taken + frm_sink.taken;
   while ((expected_records.size() > taken_records.size()
-          || expected_frames.size() > taken_frames.size()) && waited < limit_cycles) begin
+          || expected_frames.size() > taken_frames.size()) && idle < limit_cycles) begin
     @(posedge clk);
     waited++;
+    if (rec_sink.taken + frm_sink.taken != taken_before) begin
+      taken_before = rec_sink.taken + frm_sink.taken;
+      idle = 0;
+    end else idle++;
   end
   repeat (4) @(posedge clk);
   scoreboard_compare();
   if (expected_records.size() > 0 || expected_frames.size() > 0) begin
     logic [31:0] status;
     fail($sformatf(
-         "after %0d cycles, %0d records and %0d frame beats predicted are still missing",
+         "after %0d cycles, the last %0d without a beat, %0d records and %0d frame beats predicted are still missing",
          waited,
+         idle,
          expected_records.size(),
          expected_frames.size()
          ));
@@ -334,6 +344,35 @@ endtask
 
 // Feed the model from the stream ports
 always @(posedge clk) begin
+`ifdef LSC_DEC_TRACE
+  // Print the design's windows and correction edges beside the model's. It
+  // reaches into the design's unit interfaces, so it is for debugging only,
+  // and it sits in this block so that the random draws stay the same.
+  if (rst_n === 1'b1) begin
+    if (dut.win.start === 1'b1)
+      note($sformatf(
+           "design: window base %0d, %0d layers, %0d committed",
+           dut.win.base,
+           dut.win.layers,
+           dut.win.commit_layers
+           ));
+    if (dut.corr.valid === 1'b1 && dut.corr.ready === 1'b1)
+      note($sformatf(
+           "design:   correction layer %0d seam %0d/%0d seam %0d/%0d label %0d/%0d carry %0d/%0d",
+           dut.corr.layer,
+           dut.corr.seam_a_valid,
+           dut.corr.seam_a,
+           dut.corr.seam_b_valid,
+           dut.corr.seam_b,
+           dut.corr.label.present,
+           dut.corr.label.obs,
+           dut.corr.carry_valid,
+           dut.corr.carry_slot
+           ));
+    if (dut.win.done === 1'b1)
+      note($sformatf("design: window done, overflow %b", dut.win.overflow));
+  end
+`endif
   if (rst_n === 1'b1 && model != null) begin
     if (mask_valid === 1'b1) begin
       mask_beats.push_back(mask_data);

@@ -188,6 +188,8 @@ module lsc_dec_tb;
 
   `include "lsc_dec_scoreboard.svh"
 
+
+
   task automatic end_test();
     int errors;
     if (finishing) return;
@@ -207,9 +209,15 @@ module lsc_dec_tb;
     wait (max_cycles > 0);
     wait (cycle >= max_cycles);
     fail($sformatf("watchdog: no end after %0d cycles", max_cycles));
-    note($sformatf("at the watchdog: %0d event beats waiting, ev_tready %b, %0d event and %0d mask frames taken, rec_tvalid %b, frm_tvalid %b",
-                   event_bfm.queued(), ev_tready, event_frames_seen, mask_frames_seen, rec_tvalid,
-                   frm_tvalid));
+    note($sformatf(
+         "at the watchdog: %0d event beats waiting, ev_tready %b, %0d event and %0d mask frames taken, rec_tvalid %b, frm_tvalid %b",
+         event_bfm.queued(),
+         ev_tready,
+         event_frames_seen,
+         mask_frames_seen,
+         rec_tvalid,
+         frm_tvalid
+         ));
     end_test();
   end
 
@@ -251,6 +259,7 @@ module lsc_dec_tb;
     max_cycles = 200_000;
     $display("%s: seed %0d", test_name, seed);
     model = new();
+    if ($test$plusargs("verbose")) model.verbose = 1'b1;
     model_reset();
     init_stimulus();
 

@@ -51,7 +51,7 @@ end)
               begin
   round_t swap_round;
   max_cycles = 600_000;
-  stream_setup(4, 8, 300);
+  stream_setup(4, 8, 400);
   fork
     stream_plan();
     begin
@@ -68,12 +68,12 @@ end)
       reg_write_expect(RegGraphData2, 32'h0, 4'hF, 1);
       while (event_header_round[$] != swap_round + 16'd2) @(posedge clk);
       note("swap applied, old layers still stored: a second swap back to bank 0");
-      swap_graph(0, swap_round + 16'd100, 0);
+      swap_graph(0, swap_round + 16'd90, 0);
       reg_write(RegGraphAddr, 32'h0000_0010);
       reg_write_expect(RegGraphData2, 32'h0, 4'hF, 1);
       reg_write(RegGraphAddr, 32'h0000_0410);
       reg_write_expect(RegGraphData2, 32'h0, 4'hF, 1);
-      while (event_header_round[$] != swap_round + 16'd120) @(posedge clk);
+      while (event_header_round[$] != swap_round + 16'd100) @(posedge clk);
       note("bank 0 active again, bank 1 left by every stored layer");
       wait_cycles(64 * 30);
       reg_write(RegGraphAddr, 32'h0000_0410);
