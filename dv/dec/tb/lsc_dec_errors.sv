@@ -13,6 +13,12 @@ package lsc_dec_errors_pkg;
     bit       flip;
   } op_truth_t;
 
+  // One injected error, by the patch it counts to
+  typedef struct {
+    int     patch;
+    round_t round;
+  } injected_t;
+
   // Operation listed in the round being formed
   typedef struct {
     bit          listed;
@@ -29,6 +35,7 @@ package lsc_dec_errors_pkg;
     op_truth_t                           op_truth          [     $];
     obs_vec_t                            obs_truth;
     int unsigned                         injected;
+    injected_t                           error_log         [     $];
 
     // Stabilizer values and the controller's previous results
     slot_vec_t                           value;
@@ -105,13 +112,36 @@ package lsc_dec_errors_pkg;
     // Flip data error mechanism m in this layer
     function void data_error(int unsigned m);
       data_flips.push_back(m);
+      log_error(tile.patch_of_mechanism(m));
+    endfunction
+
+    // Count an injected error
+    function void log_error(int patch);
+      injected_t entry;
+      entry.patch = patch;
+      entry.round = round;
+      error_log.push_back(entry);
       injected++;
+    endfunction
+
+    // Errors injected on a patch in rounds first to last, in serial order
+    function int unsigned weight(int patch, round_t first, round_t last);
+      int unsigned count;
+      count = 0;
+      foreach (error_log[i])
+      if (error_log[i].patch == patch && round_at_or_after(
+              error_log[i].round, first
+          ) && round_at_or_after(
+              last, error_log[i].round
+          ))
+        count++;
+      return count;
     endfunction
 
     // Flip the result of slot s in this round only
     function void measurement_error(int unsigned s);
       measurement_flips[s] = !measurement_flips[s];
-      injected++;
+      log_error(tile.patch_of_slot(s));
     endfunction
 
     // Erase word w of this round

@@ -313,6 +313,22 @@ package lsc_dec_graph_builder_pkg;
       return mask;
     endfunction
 
+    // Patch of a slot; a seam slot counts to the lower patch of its seam, -1 when unused
+    function int patch_of_slot(int unsigned slot);
+      foreach (patches[p])
+      if (slot >= patches[p].base && slot < patches[p].base + patches[p].distance ** 2 - 1)
+        return p;
+      foreach (seams[i])
+      if (slot >= seams[i].base && slot < seams[i].base + seams[i].size) return seams[i].lower;
+      return -1;
+    endfunction
+
+    // Patch of a mechanism; a seam's own data qubit counts to the lower patch
+    function int patch_of_mechanism(int unsigned m);
+      if (mechanisms[m].patch >= 0) return mechanisms[m].patch;
+      return seams[mechanisms[m].seam].lower;
+    endfunction
+
     // Seam index of a seam number, -1 when none
     function int seam_index(int unsigned seam);
       foreach (seams[i]) if (seams[i].seam == seam) return i;
