@@ -215,8 +215,8 @@ module lsc_dec_regs
   end
 
   // Leave rst_n out of the access itself, which keeps the reset tree off the
-  // write paths. Every register reset wins over a write, and so do the
-  // registers of the other units that the write pulses reach.
+  // write paths. Every register here resets ahead of a write, and the pulses
+  // to the other units are gated with rst_n on their own.
   assign pready = ready_q && rst_n;
   assign setup  = psel && !penable;
   assign access = psel && penable && ready_q;
@@ -412,7 +412,7 @@ module lsc_dec_regs
   // Configuration
   assign cfg.commit_layers = win_count_t'(commit_q);
   assign cfg.buffer_layers = win_count_t'(buffer_q);
-  assign cfg.flush = write_ok && reg_sel == RegCtrl && ctrl_new.flush;
+  assign cfg.flush = rst_n && write_ok && reg_sel == RegCtrl && ctrl_new.flush;
 
   // Graph entry write, words 0 and 1 from their registers and word 2 as written
   assign neighbor_words = {graph_data_new[2], graph_data_q[1]};
@@ -431,12 +431,12 @@ module lsc_dec_regs
     end
   end
 
-  assign gwr.wr_valid = write_ok && reg_sel == RegGraphData2;
+  assign gwr.wr_valid = rst_n && write_ok && reg_sel == RegGraphData2;
   assign gwr.wr_bank = graph_bank_q;
   assign gwr.wr_slot = graph_slot_q;
 
   // Swap request
-  assign gwr.swap_valid = write_ok && reg_sel == RegGraphSwap;
+  assign gwr.swap_valid = rst_n && write_ok && reg_sel == RegGraphSwap;
   assign gwr.swap_bank = graph_swap_new.bank;
   assign gwr.swap_round = graph_swap_new.round;
 
