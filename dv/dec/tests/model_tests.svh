@@ -71,19 +71,22 @@ module lsc_dec_model_tests;
   // Random errors of weight at most (d - 1) / 2 per patch in any window, with
   // a ZZ merge and split between patches 0 and 1 every 4d rounds
   task automatic truth_test(int unsigned distance, int unsigned commit, int unsigned buffer,
-                            int unsigned rounds, int unsigned seed, bit erasures);
+                            int unsigned rounds, int unsigned seed, bit erasures, int breaks = 0);
     lsc_dec_graph_builder tile;
     lsc_dec_errors        source;
     lsc_dec_model         model;
     int width, span, block, limit, merge_start, merge_rounds, budget;
+    round_t round;
+    session_t session;
     string name;
     name = $sformatf(
-        "truth d=%0d C=%0d B=%0d seed=%0d%s",
+        "truth d=%0d C=%0d B=%0d seed=%0d%s%s",
         distance,
         commit,
         buffer,
         seed,
-        erasures ? " erasures" : ""
+        erasures ? " erasures" : "",
+        breaks == 1 ? " flushes" : breaks == 2 ? " sessions" : ""
     );
     $display("%s: start", name);
 
@@ -112,6 +115,8 @@ module lsc_dec_model_tests;
     limit = (distance - 1) / 2;
     merge_rounds = distance + 1;
     budget = 0;
+    round = 16'd0;
+    session = 8'd7;
     for (int r = 0; r < rounds; r++) begin
       slot_vec_t mask;
       int phase, seam_number;
@@ -121,7 +126,17 @@ module lsc_dec_model_tests;
       seam_number = (r / (4 * distance)) % 2 + 1;
       if (phase >= merge_start && phase <= merge_start + merge_rounds)
         mask |= tile.seam_mask(seam_number - 1);
-      source.start_round(16'(r), 8'd7, mask);
+      // Flush or change the session in a quiet stretch with no seam
+      if (r % block == block - 1 && mask == tile.all_patches_mask()) begin
+        if (breaks == 1) model.flush();
+        if (breaks == 2) begin
+          session++;
+          round += 16'd100;
+          source.restart();
+        end
+      end
+      source.start_round(round, session, mask);
+      round++;
       if (phase == merge_start)
         source.list_op(seam_number - 1, 8'(2 * seam_number - 1), seam_number, 1);
       if (phase == merge_start + merge_rounds)
@@ -139,8 +154,8 @@ module lsc_dec_model_tests;
     end
     model.flush();
     compare_truth(model, source, name);
-    $display("%s: %0d rounds, %0d errors, %0d windows, %0d records", name, rounds, source.injected,
-             model.windows.size(), model.records.size());
+    $display("%s: %0d rounds, %0d errors, %0d windows, %0d records, %0d gap flushes", name, rounds,
+             source.injected, model.windows.size(), model.records.size(), model.counters[CntFlush]);
   endtask
 
   // Every single data error and measurement error alone, on a tile whose
@@ -376,6 +391,11 @@ module lsc_dec_model_tests;
     end
     if (test == "erasures" || test == "all") begin
       truth_test(5, 4, 6, 400, seed, 1);
+    end
+    if (test == "breaks" || test == "all") begin
+      truth_test(5, 3, 5, 400, seed, 0, 1);
+      truth_test(5, 3, 5, 400, seed, 0, 2);
+      truth_test(7, 4, 7, 400, seed, 1, 2);
     end
     if (test == "single" || test == "all") begin
       single_test(3, 2, 4);
