@@ -194,14 +194,16 @@ package lsc_dec_model_pkg;
       return reverse;
     endfunction
 
-    // GRAPH_SWAP write; the check is taken as ended before the named round arrives
-    function void graph_swap(bit bank, round_t round);
+    // GRAPH_SWAP write; the check is taken as ended before the named round
+    // arrives. Pass completes = 0 for a request that a later one replaces
+    // within the check's 5,120 cycles, whose listings are then not counted.
+    function void graph_swap(bit bank, round_t round, bit completes = 1);
       int unsigned asym;
       swap_pending = 1;
       swap_bank = bank;
       swap_round = round;
       asym = check_bank(bank);
-      for (int i = 0; i < asym; i++) count(CntAsym, CauseGraph);
+      if (completes) for (int i = 0; i < asym; i++) count(CntAsym, CauseGraph);
     endfunction
 
     // OP_DATA write of one entry
