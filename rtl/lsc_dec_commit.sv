@@ -129,7 +129,7 @@ module lsc_dec_commit
   win_count_t start_layers;
   win_count_t start_commit;
 
-  assign start_final  = last_found && (last_position < layer_count_t'(window_size));
+  assign start_final  = last_found && (last_position + 1'b1 < layer_count_t'(window_size));
   assign start_normal = !start_final && (lrd.count >= layer_count_t'(window_size));
   assign start_layers = start_final ? win_count_t'(last_position + 1'b1) : window_size;
   assign start_commit = start_final ? win_count_t'(last_position + 1'b1) : cfg.commit_layers;
@@ -147,7 +147,7 @@ module lsc_dec_commit
   // Step the sequencer
   always_comb begin
     state_d = state_q;
-    unique case (state_q)
+    case (state_q)
       StIdle: begin
         if (start_final || start_normal) begin
           state_d = StPrep;
