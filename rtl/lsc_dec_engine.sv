@@ -144,6 +144,7 @@ module lsc_dec_engine
       .base      (base_q),
       .layers    (layers_q),
       .carry     (win.carry),
+      .erased_of (erased_of_q),
       .done      (grow_done),
       .overflow  (grow_overflow),
       .clean_done(clean_done),

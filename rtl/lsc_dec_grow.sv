@@ -4,17 +4,18 @@ module lsc_dec_grow
   import lsc_dec_pkg::*;
   import lsc_dec_engine_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          start,
-    input  logic                          clean,
-    input  layer_t                        base,
-    input  win_count_t                    layers,
-    input  logic           [NumSlots-1:0] carry,
-    output logic                          done,
-    output logic                          overflow,
-    output logic                          clean_done,
-    output cluster_count_t                clusters,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         start,
+    input  logic                                         clean,
+    input  layer_t                                       base,
+    input  win_count_t                                   layers,
+    input  logic           [ NumSlots-1:0]               carry,
+    input  logic           [MaxWindow-1:0][NumWords-1:0] erased_of,
+    output logic                                         done,
+    output logic                                         overflow,
+    output logic                                         clean_done,
+    output cluster_count_t                               clusters,
 
     lsc_dec_lrd_if.client    rows,
     lsc_dec_fetch_if.client  fetch,
@@ -100,6 +101,7 @@ module lsc_dec_grow
   vertex_t                         next_other;
   cluster_t                        next_cluster;
   logic                            walk_grows_q;
+  logic                            zero_weight_near;
   cluster_t                        walk_cluster_q;
   logic                            walk_in_step_q;
   grown_t                          walk_grown_q;
@@ -143,6 +145,12 @@ module lsc_dec_grow
     end
     carry_word = carry[word_q*WordBits+:WordBits];
   end
+
+  // A new member has a full edge only through a zero-weight time edge, because
+  // any member whose growth filled an edge to it closed that edge itself.
+  assign zero_weight_near = erased_of[mem_rdata.offset][mem_rdata.slot[SlotW-1:BitW]] ||
+      (mem_rdata.offset != '0 &&
+       erased_of[mem_rdata.offset-1'b1][mem_rdata.slot[SlotW-1:BitW]]);
 
   assign next_word = lowest_word(words_q);
   assign next_bit = lowest_bit(bits_q);
@@ -311,7 +319,12 @@ module lsc_dec_grow
         end
         StWalkVertex: begin
           vertex_q <= mem_rdata;
-          state_q  <= StWalkGrow;
+          if (pos_q >= walk_end_q && !zero_weight_near) begin
+            pos_q   <= pos_q + 1'b1;
+            state_q <= StWalkRead;
+          end else begin
+            state_q <= StWalkGrow;
+          end
         end
         StWalkGrow: begin
           walk_cluster_q <= walk_state.cluster;
