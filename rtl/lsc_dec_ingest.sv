@@ -26,7 +26,7 @@ module lsc_dec_ingest
 
   localparam int unsigned MaskSlots = 8;
   localparam int unsigned MaskSlotW = $clog2(MaskSlots);
-  localparam int unsigned Buffers = 2;
+  localparam int unsigned Buffers = 3;
   localparam int unsigned BufferW = $clog2(Buffers);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
@@ -381,7 +381,7 @@ module lsc_dec_ingest
           if (start) begin
             state_q        <= ProcFrame;
             word_q         <= '0;
-            proc_flush_q   <= queue_q[queue_head_q].flush_after;
+            proc_flush_q   <= queue_q[queue_head_q].flush_after || flush_to_proc;
             restart_q      <= 1'b0;
             prev_valid_q   <= 1'b1;
             prev_round_q   <= queue_q[queue_head_q].round;

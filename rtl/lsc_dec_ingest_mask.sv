@@ -53,6 +53,8 @@ module lsc_dec_ingest_mask
   round_t                     round_q      [Slots];
   logic        [   Slots-1:0] release_hit;
   logic        [   Slots-1:0] match;
+  logic        [   Slots-1:0] older_q      [Slots];
+  logic        [   Slots-1:0] keep_now;
   round_t                     age          [Slots];
   logic                       frame_end;
   logic                       frame_good;
@@ -127,17 +129,36 @@ module lsc_dec_ingest_mask
 
   assign drop = frame_end && (!frame_good || kept_count == (MaskKeep + 1)'(MaskKeep));
 
-  // Pair an event frame with the kept frame of its round
+  // Pair an event frame with the oldest kept frame of its round
   always_comb begin
     pair_found = 1'b0;
     pair_slot  = '0;
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
+    for (int slot = 0; slot < Slots; slot++) begin
       age[slot] = pair_round - round_q[slot];
       match[slot] = kept_q[slot] && round_q[slot] == pair_round;
       release_hit[slot] = pair_valid && kept_q[slot] && !age[slot][RoundW-1];
-      if (match[slot]) begin
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (match[slot] && (match & older_q[slot]) == '0) begin
         pair_found = 1'b1;
         pair_slot  = SlotIdxW'(slot);
+      end
+    end
+  end
+
+  // Order the kept frames by arrival, bit j of row i set when j came first
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      keep_now[slot] = frame_good && !drop && fill_slot_q == SlotIdxW'(slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (keep_now[slot]) begin
+        older_q[slot] <= kept_q & ~release_hit;
+      end else begin
+        older_q[slot] <= older_q[slot] & ~keep_now;
       end
     end
   end
@@ -151,7 +172,7 @@ module lsc_dec_ingest_mask
       for (int slot = 0; slot < Slots; slot++) begin
         if (release_hit[slot]) begin
           kept_q[slot] <= 1'b0;
-        end else if (frame_good && !drop && fill_slot_q == SlotIdxW'(slot)) begin
+        end else if (keep_now[slot]) begin
           kept_q[slot] <= 1'b1;
         end
         if (pair_valid && pair_found && pair_slot == SlotIdxW'(slot)) begin
