@@ -410,14 +410,18 @@ always @(posedge clk) begin
 end
 
 // Compare the counters and causes with the model
-task automatic check_counters();
+// Mid-run, only the counters of the input side are compared, because the
+// decoder may still be working on windows that the model has finished
+task automatic check_counters(bit inputs_only = 0);
   logic [31:0] data;
   for (int index = 0; index < NumCounters; index++) begin
+    if (inputs_only && index inside {CntWindows, CntOverflow, CntNoSeam}) continue;
     reg_read(AddrCounterBase + 12'(4 * index), data);
     if (data !== model.counters[index])
       fail($sformatf(
            "%s reads %0d, the model counts %0d", counter_name(index), data, model.counters[index]));
   end
+  if (inputs_only) return;
   reg_read(AddrIrqStatus, data);
   if (data[NumCauses-1:0] !== model.causes)
     fail($sformatf("IRQ_STATUS reads %02h, the model has %02h", data, model.causes));

@@ -45,6 +45,18 @@ endtask
   finish_run();
 end)
 
+// Wait between two event frames until the decoder holds as many layers as the
+// model, so that both answer the in-use rule from the same layers
+task automatic wait_store_caught_up();
+  logic [31:0] status;
+  for (int tries = 0; tries < 2000; tries++) begin
+    reg_read(RegStatus, status);
+    if (status[6:0] == model.stored_layers()) return;
+    wait_cycles(16);
+  end
+  fail("the decoder never caught up with the model's stored layers");
+endtask
+
 // A second swap while stored layers still use the first bank: writes to a
 // bank in use are refused until its last layer is released
 `LSC_DEC_TEST("graph_second_swap_refused",
@@ -76,6 +88,7 @@ end)
       while (event_header_round[$] != swap_round + 16'd100) @(posedge clk);
       note("bank 0 active again, bank 1 left by every stored layer");
       wait_cycles(64 * 30);
+      wait_store_caught_up();
       reg_write(RegGraphAddr, 32'h0000_0410);
       reg_write_expect(RegGraphData2, graph_word(graph.entry[16], 2), 4'hF, 0);
     end

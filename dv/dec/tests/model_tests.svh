@@ -292,6 +292,110 @@ module lsc_dec_model_tests;
     $display("rules: %0d counters checked", NumCounters);
   endtask
 
+  // High noise with merges: the model's own syndrome check, and capacity
+  task automatic stress_test(int unsigned distance, int unsigned commit, int unsigned buffer,
+                             real noise, int unsigned rounds, int unsigned seed);
+    lsc_dec_graph_builder tile;
+    lsc_dec_errors        source;
+    lsc_dec_model         model;
+    int unsigned overflows, max_defects, max_members, max_steps;
+    string name;
+    name = $sformatf("stress d=%0d C=%0d B=%0d p=%0.3f seed=%0d", distance, commit, buffer, noise,
+                     seed);
+    $display("%s: start", name);
+    tile = new();
+    void'(tile.add_patch(distance, 0));
+    void'(tile.add_patch(distance, 256));
+    void'(tile.add_patch(distance, 512));
+    void'(tile.add_seam(0, 1, SeamZZ, 1, 768));
+    void'(tile.add_seam(1, 2, SeamXX, 2, 800));
+    tile.build();
+    source = new(tile, seed);
+    model  = new();
+    load_tile(model, tile);
+    void'(model.ctrl_write(commit, buffer));
+    model.op_write(8'd1, 5'd1, 1'b1);
+    model.op_write(8'd2, 5'd1, 1'b0);
+    model.mask_frame(make_mask_frame(16'hFFFF, '0));
+    for (int r = 0; r < rounds; r++) begin
+      slot_vec_t mask;
+      int phase;
+      mask  = tile.all_patches_mask();
+      phase = r % (3 * distance);
+      if (phase >= distance && phase <= 2 * distance) mask |= tile.seam_mask(0);
+      source.start_round(16'(r), 8'd1, mask);
+      if (phase == distance) source.list_op(0, 8'd1, 1, 1);
+      if (phase == 2 * distance) source.list_op(1, 8'd2, 1, 0);
+      source.noise(noise);
+      feed_round(model, source);
+    end
+    model.flush();
+    overflows   = 0;
+    max_defects = 0;
+    max_members = 0;
+    max_steps   = 0;
+    foreach (model.windows[i]) begin
+      overflows += model.windows[i].overflow;
+      if (model.windows[i].defects > max_defects) max_defects = model.windows[i].defects;
+      if (model.windows[i].members > max_members) max_members = model.windows[i].members;
+      if (model.windows[i].steps > max_steps) max_steps = model.windows[i].steps;
+    end
+    check(model.counters[CntOverflow] == overflows, $sformatf(
+          "%s: CNT_OVERFLOW %0d for %0d windows over capacity",
+          name,
+          model.counters[CntOverflow],
+          overflows
+          ));
+    check(model.records.size() == source.op_truth.size(), $sformatf(
+          "%s: %0d records for %0d operations", name, model.records.size(), source.op_truth.size()
+          ));
+    $display("%s: %0d windows, %0d over capacity, worst %0d defects, %0d members, %0d steps", name,
+             model.windows.size(), overflows, max_defects, max_members, max_steps);
+  endtask
+
+  // Every word erased and sparse random events: each defect takes its whole
+  // column of zero-weight time edges, so the window passes 4,096 members
+  task automatic members_test(int unsigned seed);
+    lsc_dec_graph_builder tile;
+    lsc_dec_errors        source;
+    lsc_dec_model         model;
+    int unsigned          member_overflows;
+    $display("members: start");
+    tile = new();
+    for (int p = 0; p < 4; p++) void'(tile.add_patch(15, 224 * p));
+    tile.build();
+    source = new(tile, seed);
+    model  = new();
+    load_tile(model, tile);
+    void'(model.ctrl_write(16, 16));
+    model.mask_frame(make_mask_frame(16'hFFFF, '0));
+    for (int r = 0; r < 64; r++) begin
+      event_frame_t frame;
+      frame = '{default: 0};
+      frame.round = 16'(r);
+      frame.erased = '1;
+      frame.erasure_flag = 1;
+      for (int s = 0; s < 896; s++) frame.events[s] = source.draw_below(100) == 0;
+      model.mask_frame(make_mask_frame(16'(r), tile.all_patches_mask()));
+      model.event_frame(frame);
+    end
+    model.flush();
+    member_overflows = 0;
+    foreach (model.windows[i])
+      if (model.windows[i].overflow && model.windows[i].defects <= MaxDefects) member_overflows++;
+    check(member_overflows > 0, "members: no window passed the member limit");
+    check(model.counters[CntOverflow] == member_overflows, $sformatf(
+          "members: CNT_OVERFLOW %0d for %0d windows over capacity",
+          model.counters[CntOverflow],
+          member_overflows
+          ));
+    foreach (model.frames[i])
+      if (model.windows[i].overflow)
+        check(model.frames[i][31:16] == '0, "members: flips in an overflow");
+    $display("members: %0d windows, %0d over the member limit", model.windows.size(),
+             member_overflows);
+  endtask
+
   // Edge operations per window at C = B = 15 on four distance-15 patches and
   // 0.1% noise on every edge
   task automatic load_test(int unsigned windows, int unsigned seed);
@@ -401,6 +505,12 @@ module lsc_dec_model_tests;
       single_test(3, 2, 4);
       single_test(5, 4, 4);
     end
+    if (test == "stress" || test == "all") begin
+      stress_test(15, 15, 15, 0.005, 150, seed);
+      stress_test(15, 15, 15, 0.02, 100, seed);
+      stress_test(9, 16, 16, 0.03, 100, seed);
+    end
+    if (test == "members" || test == "all") members_test(seed);
     if (test == "load") load_test(windows, seed);
     $display("%s: %0d checks, %0d errors", test, checks, errors);
     if (errors == 0) $display("PASS model_%s", test);

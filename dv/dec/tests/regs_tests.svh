@@ -370,3 +370,124 @@ endtask
   expect_irq(5'h00, 5'h1F);
   drain_outputs();
 end)
+
+// Register header against the register table. The header is read as text, so
+// that the check needs no C build: every plain #define with a number is taken.
+int unsigned header_value[string];
+int header_checks;
+
+function automatic bit parse_number(string text, output int unsigned value);
+  int length;
+  length = text.len();
+  if (length > 0 && (text[length-1] == "u" || text[length-1] == "U"))
+    text = text.substr(0, length - 2);
+  if (text.len() > 2 && text.substr(0, 1) == "0x")
+    return $sscanf(text.substr(2, text.len() - 1), "%h", value) == 1;
+  return $sscanf(text, "%d", value) == 1;
+endfunction
+
+task automatic read_header(string path, output bit found);
+  int file;
+  string line;
+  file  = $fopen(path, "r");
+  found = file != 0;
+  if (!found) return;
+  while ($fgets(
+      line, file
+  )) begin
+    string keyword;
+    string name;
+    string text;
+    int unsigned value;
+    if ($sscanf(
+            line, "%s %s %s", keyword, name, text
+        ) == 3 && keyword == "#define" && parse_number(
+            text, value
+        ))
+      header_value[name] = value;
+  end
+  $fclose(file);
+endtask
+
+task automatic expect_header(string name, int unsigned value);
+  header_checks++;
+  if (!header_value.exists(name)) fail($sformatf("the header has no %s", name));
+  else if (header_value[name] != value)
+    fail($sformatf(
+         "the header gives %s as 0x%0h, the register table 0x%0h", name, header_value[name], value
+         ));
+endtask
+
+task automatic expect_field(string name, int shift, int width);
+  expect_header({name, "_SHIFT"}, shift);
+  expect_header({name, "_MASK"}, ((1 << width) - 1) << shift);
+endtask
+
+`LSC_DEC_TEST("regs_header",
+              begin
+  bit found;
+  read_header("sw/lsc_dec_regs.h", found);
+  if (!found) fail("sw/lsc_dec_regs.h cannot be read, so the header is not checked");
+  else begin
+    note($sformatf("%0d numeric definitions in sw/lsc_dec_regs.h", header_value.num()));
+
+    // Offsets, and reset values that the header gives
+    foreach (reg_table[index]) expect_header({"LSC_DEC_", reg_table[index].name}, reg_table[index].offset);
+    expect_header("LSC_DEC_ID_VALUE", 32'h4C44_0001);
+    expect_header("LSC_DEC_CTRL_RESET", 32'h0000_0404);
+    expect_header("LSC_DEC_STATUS_RESET", 0);
+    expect_header("LSC_DEC_IRQ_STATUS_RESET", 0);
+    expect_header("LSC_DEC_IRQ_ENABLE_RESET", 0);
+    expect_header("LSC_DEC_GRAPH_ADDR_RESET", 0);
+    expect_header("LSC_DEC_GRAPH_SWAP_RESET", 0);
+    expect_header("LSC_DEC_COUNTER_RESET", 0);
+    expect_header("LSC_DEC_MAX_DECODE_RESET", 0);
+
+    // Fields
+    expect_field("LSC_DEC_CTRL_C", 0, 5);
+    expect_field("LSC_DEC_CTRL_B", 8, 5);
+    expect_field("LSC_DEC_CTRL_FLUSH", 16, 1);
+    expect_field("LSC_DEC_STATUS_LAYERS", 0, 7);
+    expect_field("LSC_DEC_STATUS_WINDOW", 8, 1);
+    expect_field("LSC_DEC_STATUS_FLUSH_PENDING", 9, 1);
+    expect_field("LSC_DEC_STATUS_ACTIVE_BANK", 10, 1);
+    expect_field("LSC_DEC_STATUS_ACTIVE_VALID", 11, 1);
+    expect_field("LSC_DEC_STATUS_SWAP_PENDING", 12, 1);
+    expect_header("LSC_DEC_IRQ_FRAME", 1 << CauseFrame);
+    expect_header("LSC_DEC_IRQ_FLUSH", 1 << CauseFlush);
+    expect_header("LSC_DEC_IRQ_CAPACITY", 1 << CauseCapacity);
+    expect_header("LSC_DEC_IRQ_GRAPH", 1 << CauseGraph);
+    expect_header("LSC_DEC_IRQ_OPERATION", 1 << CauseOperation);
+    expect_header("LSC_DEC_IRQ_ALL", 32'h1F);
+    expect_field("LSC_DEC_GRAPH_ADDR_SLOT", 0, 10);
+    expect_field("LSC_DEC_GRAPH_ADDR_BANK", 10, 1);
+    expect_field("LSC_DEC_ENTRY_VALID", 0, 1);
+    expect_field("LSC_DEC_ENTRY_FRESH", 1, 1);
+    expect_field("LSC_DEC_ENTRY_BND", 2, 1);
+    expect_field("LSC_DEC_ENTRY_SEAM", 3, 5);
+    expect_field("LSC_DEC_ENTRY_BND_LABEL", 8, 5);
+    expect_field("LSC_DEC_LABEL_OBS", 0, 4);
+    expect_field("LSC_DEC_LABEL_PRESENT", 4, 1);
+    expect_field("LSC_DEC_GRAPH_SWAP_ROUND", 0, 16);
+    expect_field("LSC_DEC_GRAPH_SWAP_BANK", 16, 1);
+    expect_field("LSC_DEC_GRAPH_SWAP_PENDING", 31, 1);
+    expect_field("LSC_DEC_OP_ADDR_ID", 0, 8);
+    expect_field("LSC_DEC_OP_DATA_SEAM", 0, 5);
+    expect_field("LSC_DEC_OP_DATA_OPENS", 8, 1);
+
+    // Sizes and limits
+    expect_header("LSC_DEC_NUM_SLOTS", NumSlots);
+    expect_header("LSC_DEC_NUM_BANKS", NumBanks);
+    expect_header("LSC_DEC_NUM_SEAMS", NumSeams);
+    expect_header("LSC_DEC_NUM_OP_IDS", NumOps);
+    expect_header("LSC_DEC_NUM_NEIGHBORS", NumNeighbors);
+    expect_header("LSC_DEC_COMMIT_MIN", 1);
+    expect_header("LSC_DEC_COMMIT_MAX", MaxCommit);
+    expect_header("LSC_DEC_BUFFER_MAX", MaxBuffer);
+    expect_header("LSC_DEC_WINDOW_MAX", MaxWindow);
+    expect_header("LSC_DEC_STORE_LAYERS", StoreLayers);
+    expect_header("LSC_DEC_SWAP_CHECK_CYCLES", SwapCheckCycles);
+    expect_header("LSC_DEC_SWAP_AHEAD_ROUNDS", 81);
+    note($sformatf("%0d header values checked", header_checks));
+  end
+end)

@@ -54,7 +54,22 @@ end)
   plan[24].event_last = 99;
   plan[30].event_beats = 1;
   plan[30].event_last = 0;
-  stream_finish();
+
+  // Compare the counters after each of them
+  stream_plan(0, 10);
+  check_counters(1);
+  stream_plan(10, 17);
+  check_counters(1);
+  stream_plan(17, 18);
+  check_counters(1);
+  stream_plan(18, 19);
+  check_counters(1);
+  stream_plan(19, 26);
+  check_counters(1);
+  stream_plan(26, 32);
+  check_counters(1);
+  stream_plan(32);
+  finish_run();
 end)
 
 `LSC_DEC_TEST("malformed_mask_frames",
@@ -256,4 +271,31 @@ end)
   max_cycles = 400_000;
   stream_setup(6, 2, 320);
   reset_under_traffic(45, 1);
+end)
+
+// An event frame with no kept mask frame of its round releases no other kept
+// mask frame, because only a paired frame releases them
+`LSC_DEC_TEST("unpaired_frame_keeps_masks",
+              begin
+  stream_setup(4, 4, 40);
+  stream_plan(0, 10);
+  note("mask frames of two rounds kept, then an event frame of a later round");
+  put_mask_frame(plan[10].mask);
+  put_mask_frame(plan[11].mask);
+  mask_bfm.wait_idle();
+  wait_cycles(8);
+  put_event_frame(plan[14].frame, EventFrameBeats, EventFrameBeats - 1);
+  event_bfm.wait_idle();
+  wait_cycles(64);
+  check_counters(1);
+  note("the event frames of the two kept rounds");
+  put_event_frame(plan[10].frame, EventFrameBeats, EventFrameBeats - 1);
+  event_bfm.wait_idle();
+  wait_cycles(64);
+  put_event_frame(plan[11].frame, EventFrameBeats, EventFrameBeats - 1);
+  event_bfm.wait_idle();
+  wait_cycles(64);
+  check_counters(1);
+  stream_plan(12);
+  finish_run();
 end)
