@@ -804,6 +804,40 @@ package lsc_dec_model_pkg;
       carry = next_carry;
     endfunction
 
+    // Self-check: the correction flips exactly the window's defects
+    function void check_syndrome(correction_t corrections[$]);
+      bit flipped[int];
+      foreach (corrections[i]) begin
+        int offset, slot;
+        offset = corrections[i].layer;
+        slot   = corrections[i].slot;
+        if (is_detector(offset, slot)) flipped[vertex(offset, slot)] ^= 1'b1;
+        if (corrections[i].kind == EdgeTime && is_detector(offset + 1, slot))
+          flipped[vertex(offset+1, slot)] ^= 1'b1;
+        if (corrections[i].kind == EdgeSpatial && is_detector(offset, corrections[i].other))
+          flipped[vertex(offset, corrections[i].other)] ^= 1'b1;
+      end
+      foreach (flipped[v])
+      if (flipped[v] && !vertex_defect[v])
+        $error(
+            "model: the correction of the window at round %0d flips vertex (%0d, %0d)",
+            store[0].round,
+            v % NumSlots,
+            store[v/NumSlots].round
+        );
+      foreach (member_list[i]) begin
+        int v;
+        v = member_list[i];
+        if (vertex_defect[v] && !(flipped.exists(v) && flipped[v]))
+          $error(
+              "model: the correction of the window at round %0d leaves vertex (%0d, %0d) wrong",
+              store[0].round,
+              v % NumSlots,
+              store[v/NumSlots].round
+          );
+      end
+    endfunction
+
     // One window of the given layers from the head of the store
     function void run_window(int unsigned layers, int unsigned commit_layers);
       window_stats_t stats;
@@ -832,7 +866,10 @@ package lsc_dec_model_pkg;
       overflow = stats.defects > MaxDefects;
       if (!overflow) overflow = grow(stats);
       stats.members = member_count;
-      if (!overflow) forest_and_peel(stats, corrections);
+      if (!overflow) begin
+        forest_and_peel(stats, corrections);
+        check_syndrome(corrections);
+      end
       stats.overflow = overflow;
       if (overflow) begin
         corrections.delete();
