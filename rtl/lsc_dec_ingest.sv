@@ -131,6 +131,7 @@ module lsc_dec_ingest
   word_t                       s1_mask;
   word_t                       s1_prev;
   word_t                       s1_results;
+  word_t                       s1_events;
 
   // Compute stage
   logic                        s2_valid_q;
@@ -449,7 +450,13 @@ module lsc_dec_ingest
       s1_prev = '0;
       s1_results = '0;
     end
-    s1_mask = s1_q.entry.paired ? mask_rd_data : s1_prev;
+    s1_mask   = s1_q.entry.paired ? mask_rd_data : s1_prev;
+    s1_events = '0;
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      if (s1_q.entry.buffer == BufferW'(buffer)) begin
+        s1_events = event_buf_q[buffer][s1_word_q];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -459,7 +466,7 @@ module lsc_dec_ingest
       s2_mask_q       <= s1_mask;
       s2_prev_q       <= s1_prev;
       s2_results_q    <= s1_results;
-      s2_events_q     <= event_buf_q[s1_q.entry.buffer][s1_word_q];
+      s2_events_q     <= s1_events;
       s2_valid_bits_q <= s1_q.entry.bank_valid ? gword.valid : '0;
       s2_fresh_bits_q <= gword.fresh;
       s2_seam_q       <= gword.seam;

@@ -16,6 +16,7 @@ module lsc_dec_layers
 
   localparam int unsigned RowAddrW = LayerW + WordW;
   localparam int unsigned RowBits = $bits(layer_row_t);
+  localparam int unsigned MetaPorts = 3;
 
   // Metadata is split in two flop arrays of under 4,096 bits each
   typedef struct packed {
@@ -49,6 +50,8 @@ module lsc_dec_layers
   win_count_t                     release_count;
   logic                           unused_inputs;
   layer_count_t                   count_next;
+  layer_t                         meta_select   [  MetaPorts];
+  layer_meta_t                    meta_read     [  MetaPorts];
 
   assign tail = head_q + layer_t'(count_q);
   assign newest = tail - layer_t'(1);
@@ -148,25 +151,29 @@ module lsc_dec_layers
     end
   end
 
-  // Metadata reads
-  function automatic layer_meta_t read_meta(layer_t layer);
-    layer_meta_t meta;
-    meta.round = info_q[layer].round;
-    meta.session = info_q[layer].session;
-    meta.lost = info_q[layer].lost;
-    meta.first = info_q[layer].first;
-    meta.last = last_q[layer];
-    meta.bank_valid = info_q[layer].bank_valid;
-    meta.bank = info_q[layer].bank;
-    meta.erased = info_q[layer].erased;
-    meta.defect_words = info_q[layer].defect_words;
-    meta.ops = ops_q[layer];
-    return meta;
-  endfunction
+  // Metadata reads, one for each reader
+  assign meta_select[0] = lrd_grow.meta_layer;
+  assign meta_select[1] = lrd_peel.meta_layer;
+  assign meta_select[2] = lrd_commit.meta_layer;
 
-  assign lrd_grow.meta   = read_meta(lrd_grow.meta_layer);
-  assign lrd_peel.meta   = read_meta(lrd_peel.meta_layer);
-  assign lrd_commit.meta = read_meta(lrd_commit.meta_layer);
+  always_comb begin
+    for (int port = 0; port < MetaPorts; port++) begin
+      meta_read[port].round = info_q[meta_select[port]].round;
+      meta_read[port].session = info_q[meta_select[port]].session;
+      meta_read[port].lost = info_q[meta_select[port]].lost;
+      meta_read[port].first = info_q[meta_select[port]].first;
+      meta_read[port].last = last_q[meta_select[port]];
+      meta_read[port].bank_valid = info_q[meta_select[port]].bank_valid;
+      meta_read[port].bank = info_q[meta_select[port]].bank;
+      meta_read[port].erased = info_q[meta_select[port]].erased;
+      meta_read[port].defect_words = info_q[meta_select[port]].defect_words;
+      meta_read[port].ops = ops_q[meta_select[port]];
+    end
+  end
+
+  assign lrd_grow.meta   = meta_read[0];
+  assign lrd_peel.meta   = meta_read[1];
+  assign lrd_commit.meta = meta_read[2];
 
   // Banks named by stored layers
   always_comb begin

@@ -33,7 +33,7 @@ module lsc_dec_ram_1p #(
   pad_word_t              mac_mask;
   logic                   rd_en;
   logic       [TileW-1:0] rd_tile_q;
-  pad_word_t              tile_dout  [DepthTiles];
+  pad_word_t              tile_dout  [2**TileW];
   pad_word_t              macro_data;
 
   assign mac_addr = full_addr_t'(addr);
@@ -142,6 +142,11 @@ module lsc_dec_ram_1p #(
 
       assign tile_dout[tile][column*MacroWidth+:MacroWidth] = dout;
     end
+  end
+
+  // Read zeros from the unused tile indices
+  for (genvar tile = DepthTiles; tile < 2 ** TileW; tile++) begin : g_unused
+    assign tile_dout[tile] = '0;
   end
 
   // Select the tile read

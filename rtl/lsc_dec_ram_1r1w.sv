@@ -52,7 +52,7 @@ module lsc_dec_ram_1r1w #(
   logic       [TileW-1:0] rd_tile_q;
   logic       [Width-1:0] fwd_data_q;
   logic       [Width-1:0] fwd_mask_q;
-  pad_word_t              tile_dout   [DepthTiles];
+  pad_word_t              tile_dout   [2**TileW];
   pad_word_t              macro_data;
 
   // Choose the write for the macro this cycle
@@ -247,6 +247,11 @@ module lsc_dec_ram_1r1w #(
 
       assign tile_dout[tile][column*MacroWidth+:MacroWidth] = dout;
     end
+  end
+
+  // Read zeros from the unused tile indices
+  for (genvar tile = DepthTiles; tile < 2 ** TileW; tile++) begin : g_unused
+    assign tile_dout[tile] = '0;
   end
 
   // Select the tile read and merge the forwarded bits
