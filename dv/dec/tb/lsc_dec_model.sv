@@ -538,7 +538,7 @@ package lsc_dec_model_pkg;
       if (vertex_defect[v]) cluster_defects[find(cluster_vertex)]++;
     endfunction
 
-    // Closure: follow full edges from the vertices in the pending
+    // Closure: follow full edges from the pending vertices
     function void closure(ref int pending[$]);
       while (pending.size() > 0) begin
         int v, offset, slot;
