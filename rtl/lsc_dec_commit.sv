@@ -73,7 +73,7 @@ module lsc_dec_commit
 
   // Registered correction beat
   logic beat_valid_q;
-  offset_t beat_layer_q;
+  win_count_t beat_layer_q;
   logic beat_a_valid_q;
   seam_t beat_a_q;
   logic beat_b_valid_q;
@@ -263,7 +263,7 @@ module lsc_dec_commit
 
   always_ff @(posedge clk) begin
     if (corr.valid) begin
-      beat_layer_q <= offset_t'(corr.layer);
+      beat_layer_q <= corr.layer;
       beat_a_valid_q <= corr.seam_a_valid;
       beat_a_q <= corr.seam_a;
       beat_b_valid_q <= corr.seam_b_valid;
@@ -284,11 +284,11 @@ module lsc_dec_commit
       flips_q <= '0;
       obs_q <= '0;
       carry_next_q <= '0;
-    end else if (beat_valid_q) begin
+    end else if (beat_valid_q && beat_layer_q < win_count_t'(MaxWindow)) begin
       for (int c = 0; c < NumCtx; c++) begin
-        flips_q[beat_layer_q][c] <= flips_q[beat_layer_q][c]
-            ^ (beat_a_valid_q && beat_a_q == ops_q[beat_layer_q][c].seam)
-            ^ (beat_b_valid_q && beat_b_q == ops_q[beat_layer_q][c].seam);
+        flips_q[offset_t'(beat_layer_q)][c] <= flips_q[offset_t'(beat_layer_q)][c]
+            ^ (beat_a_valid_q && beat_a_q == ops_q[offset_t'(beat_layer_q)][c].seam)
+            ^ (beat_b_valid_q && beat_b_q == ops_q[offset_t'(beat_layer_q)][c].seam);
       end
       if (beat_label_q.present) begin
         obs_q[beat_label_q.obs] <= !obs_q[beat_label_q.obs];
@@ -311,10 +311,16 @@ module lsc_dec_commit
   slot_op_t rec_op;
   logic rec_flip;
 
-  assign rec_op = ops_q[rec_offset_q][rec_ctx_q];
+  assign rec_op   = ops_q[rec_offset_q][rec_ctx_q];
   assign rec_flip = rec_op.seam != '0 && !overflow_q && flips_q[rec_offset_q][rec_ctx_q];
   assign rec_push = state_q == StRecords && rec_op.valid;
-  assign rec_push_data = {8'd0, rec_op.session, 4'd0, 2'b00, rec_flip, 1'b1, rec_op.id};
+  always_comb begin
+    rec_push_data = '0;
+    rec_push_data[OpIdW-1:0] = rec_op.id;
+    rec_push_data[RecFinalBit] = 1'b1;
+    rec_push_data[RecFlipBit] = rec_flip;
+    rec_push_data[RecSessionLsb+:SessionW] = rec_op.session;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

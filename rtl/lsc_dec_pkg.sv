@@ -43,7 +43,6 @@ package lsc_dec_pkg;
   localparam int unsigned OpIdW = 8;
   localparam int unsigned CtxW = $clog2(NumCtx);
   localparam int unsigned ObsW = $clog2(NumObs);
-  localparam int unsigned LabelW = ObsW + 1;
   localparam int unsigned LayerW = $clog2(StoreLayers);
   localparam int unsigned CountW = LayerW + 1;
   localparam int unsigned WinW = $clog2(MaxWindow + 1);
