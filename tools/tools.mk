@@ -16,7 +16,9 @@ sim_check = poppy sim --lint-only --threads 1 --timescale 1ns/1ps \
 
 # Structural check
 ELAB_TOOL := gatesyn
-ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(RTL_LIST)
+# The macro models are trusted files, read first and not judged
+ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches \
+	$(addprefix --ours ,$(MODEL_FILES)) -f $(RTL_LIST)
 
 # Synthesis
 SYNTH_TOOL := gatesyn
