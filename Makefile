@@ -51,6 +51,7 @@ else
 $(error BLOCK must be one of $(BLOCKS))
 endif
 LINT_LISTS = $(MODEL_LISTS) $(RTL_LIST)
+MODEL_FILES = $(if $(MODEL_LISTS),$(shell sed -e 's://.*::' $(MODEL_LISTS)))
 SIM_LISTS = $(MODEL_LISTS) $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST)
 
 # Build settings
