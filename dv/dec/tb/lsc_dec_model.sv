@@ -61,6 +61,8 @@ package lsc_dec_model_pkg;
     bit            swap_pending;
     bit            swap_bank;
     round_t        swap_round;
+    bit            swap_checked;
+    int unsigned   swap_asym;
 
     // Mask monitor
     bit            mask_synced;
@@ -116,6 +118,8 @@ package lsc_dec_model_pkg;
       swap_pending = 0;
       swap_bank = 0;
       swap_round = '0;
+      swap_checked = 0;
+      swap_asym = 0;
       mask_synced = 0;
       kept_masks.delete();
       running = '0;
@@ -194,16 +198,24 @@ package lsc_dec_model_pkg;
       return reverse;
     endfunction
 
-    // GRAPH_SWAP write; the check is taken as ended before the named round
-    // arrives. Pass completes = 0 for a request that a later one replaces
-    // within the check's 5,120 cycles, whose listings are then not counted.
-    function void graph_swap(bit bank, round_t round, bit completes = 1);
-      int unsigned asym;
+    // GRAPH_SWAP write. With timed = 0 the check is taken as ended before
+    // the named round arrives; with timed = 1 the swap waits for
+    // swap_check_ended(), which the testbench calls 5,120 cycles after the
+    // write unless a later request has replaced it.
+    function void graph_swap(bit bank, round_t round, bit timed = 0);
       swap_pending = 1;
       swap_bank = bank;
       swap_round = round;
-      asym = check_bank(bank);
-      if (completes) for (int i = 0; i < asym; i++) count(CntAsym, CauseGraph);
+      swap_asym = check_bank(bank);
+      swap_checked = 0;
+      if (!timed) swap_check_ended();
+    endfunction
+
+    // End of the swap check of the pending request: count its listings
+    function void swap_check_ended();
+      if (!swap_pending || swap_checked) return;
+      swap_checked = 1;
+      for (int i = 0; i < swap_asym; i++) count(CntAsym, CauseGraph);
     endfunction
 
     // OP_DATA write of one entry
@@ -255,7 +267,7 @@ package lsc_dec_model_pkg;
 
     // Apply a checked swap whose round has come and give the layer's bank
     function void layer_bank(round_t round, output bit bank_valid, output bit bank);
-      if (swap_pending && round_at_or_after(round, swap_round)) begin
+      if (swap_pending && swap_checked && round_at_or_after(round, swap_round)) begin
         active_valid = 1;
         active_bank  = swap_bank;
         swap_pending = 0;
