@@ -229,6 +229,10 @@ package lsc_dec_errors_pkg;
         op_truth.push_back(truth);
       end
 
+      // A lost round has every word of its mask erased
+      if (lost)
+        for (int w = 0; w < NumWords; w++) if (mask[WordBits*w+:WordBits] != '0) erased[w] = 1'b1;
+
       // Frames
       mask_out = make_mask_frame(round, mask);
       frame = '{default: 0};
