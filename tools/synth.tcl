@@ -40,6 +40,12 @@ if {[llength $sources] == 0} {
 # Read cells and technology
 set_thread_count $arg(threads)
 read_liberty -dont_use $arg(dont_use) $arg(liberty)
+# Read the SRAM macros after the cells, whose library sets the units
+if {[info exists arg(macro_liberty)]} {
+    foreach macro_lib $arg(macro_liberty) {
+        read_liberty $macro_lib
+    }
+}
 read_lef -tech $arg(tech_lef)
 
 # Keep the units apart, so that each can be proved against its own RTL

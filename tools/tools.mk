@@ -30,6 +30,7 @@ SYNTH = gatesyn --no-guess tools/synth.tcl \
 	sdc $(SDC) \
 	margin_sdc '$(SYNTH_MARGIN_SDC)' \
 	liberty $(SLOW_LIB) \
+	macro_liberty '$(MACRO_SLOW_LIBS)' \
 	tech_lef $(TECH_LEF) \
 	dont_use '$(DONT_USE_CELLS)' \
 	reset $(RESET_PORT) \
