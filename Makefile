@@ -65,8 +65,12 @@ TEST_TIMEOUT ?= 2400
 PDK_ROOT ?= /opt/pdk
 SG13G2_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SLOW_LIB = $(SG13G2_CELLS)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+# Liberty views of the SRAM macros that the block's models stand for
+SG13G2_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = $(filter RM_IHPSG13_%,$(notdir $(basename $(MODEL_FILES))))
+MACRO_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SG13G2_SRAM)/lib/$(macro)_slow_1p08V_125C.lib)
 TECH_LEF = $(SG13G2_CELLS)/lef/sg13g2_tech.lef
-SDC := syn/lsc_top.sdc
+SDC := syn/$(TOP).sdc
 # Read by synthesis alone, after the SDC, to aim for the layout's setup margin
 SYNTH_MARGIN_SDC := syn/lsc_top_margin.sdc
 # Keep synthesis off the cells that the stock IHP platform of the layout flow
@@ -428,7 +432,11 @@ SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
 # Synthesis keeps these units apart and writes them to a second netlist, so
 # that the equivalence check proves each unit against its own RTL. The flat
 # netlist, which the layout takes, is written from the same run.
+ifeq ($(BLOCK),dec)
+PROOF_UNITS := lsc_dec_regs lsc_dec_graph lsc_dec_ingest lsc_dec_layers lsc_dec_engine lsc_dec_commit
+else
 PROOF_UNITS := lsc_sched lsc_ingest lsc_bmap lsc_parity lsc_commit lsc_frame lsc_ffwd lsc_regs lsc_link
+endif
 UNIT_NETLIST = $(BUILD)/synth/$(TOP)_units.v
 PNR_RUN = ihp-sg13g2/$(TOP)/base
 PNR_RESULTS = $(PNR_BUILD)/results/$(PNR_RUN)
