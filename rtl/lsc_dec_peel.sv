@@ -47,6 +47,7 @@ module lsc_dec_peel
 
   cluster_entry_t                root_entry;
   vertex_t                       start_vertex;
+  logic                          peel_root;
   vertex_t                       next_other;
   logic           [NumEdges-1:0] takes;
   edge_t                         next_edge;
@@ -70,6 +71,11 @@ module lsc_dec_peel
   assign unused_root = ^{root_entry.rank, root_entry.parity, root_entry.bnd_valid};
   logic unused_entry;
   assign unused_entry = ^{own_entry_q.bnd, own_entry_q.fresh, own_entry_q.valid};
+  // Skip a cluster that lies above the committed layers, since even its lowest
+  // time edge down ends at offset commit_layers or higher.
+  assign peel_root = root_entry.parent == cluster_t'(id_q) &&
+      win_count_t'(root_entry.min_member.offset) <= commit_layers;
+
   assign start_vertex = root_entry.touches ? root_entry.bnd_member : root_entry.min_member;
   // Lowest full edge of the vertex to a member not yet reached
   always_comb begin
@@ -173,7 +179,7 @@ module lsc_dec_peel
           end
         end
         PeelClusterCheck: begin
-          if (root_entry.parent != cluster_t'(id_q)) begin
+          if (!peel_root) begin
             id_q <= id_q + 1'b1;
             state_q <= PeelClusterRead;
           end else begin
@@ -287,7 +293,7 @@ module lsc_dec_peel
     ord_wdata = '0;
     case (state_q)
       PeelClusterCheck: begin
-        ord_en = root_entry.parent == cluster_t'(id_q);
+        ord_en = peel_root;
         ord_we = 1'b1;
         ord_addr = '0;
         ord_wdata = '{
@@ -350,7 +356,7 @@ module lsc_dec_peel
     vstate.we = 1'b0;
     case (state_q)
       PeelClusterCheck: begin
-        vstate.en = root_entry.parent == cluster_t'(id_q);
+        vstate.en = peel_root;
         vstate.we = 1'b1;
         target = start_vertex;
         value.reached = 1'b1;
