@@ -28,8 +28,7 @@ module lsc_dec_fetch
   typedef enum logic [1:0] {
     StIdle,
     StEntry,
-    StRead,
-    StDone
+    StRead
   } state_e;
 
   state_e                         state_q;
@@ -47,6 +46,7 @@ module lsc_dec_fetch
   logic                           mask_below_q;
   vert_state_t [        Ends-1:0] end_state_q;
   vertex_t                        end_vertex;
+  end_idx_t                       end_idx;
   logic                           issue;
   vert_state_t                    captured_state;
   offset_t                        below;
@@ -57,19 +57,25 @@ module lsc_dec_fetch
   assign above = vertex_q.offset + 1'b1;
   assign own_word = vertex_q.slot[SlotW-1:BitW];
 
-  // Pick the other end to read
+  // Read below and above first, as they need no graph entry
   always_comb begin
+    end_idx = issue_q - end_idx_t'(2);
+    if (issue_q == end_idx_t'(0)) begin
+      end_idx = end_idx_t'(EndBelow);
+    end else if (issue_q == end_idx_t'(1)) begin
+      end_idx = end_idx_t'(EndAbove);
+    end
     end_vertex = vertex_q;
-    if (issue_q == end_idx_t'(EndBelow)) begin
+    if (end_idx == end_idx_t'(EndBelow)) begin
       end_vertex.offset = below;
-    end else if (issue_q == end_idx_t'(EndAbove)) begin
+    end else if (end_idx == end_idx_t'(EndAbove)) begin
       end_vertex.offset = above;
     end else begin
-      end_vertex.slot = neighbor_q[issue_q[1:0]].slot;
+      end_vertex.slot = neighbor_q[end_idx[1:0]].slot;
     end
   end
 
-  assign issue = state_q == StRead && issue_q < end_idx_t'(Ends);
+  assign issue = state_q == StEntry || (state_q == StRead && issue_q < end_idx_t'(Ends));
 
   // Sequence the reads
   always_ff @(posedge clk) begin
@@ -81,19 +87,20 @@ module lsc_dec_fetch
       capture_q <= issue;
       case (state_q)
         StIdle: begin
+          issue_q <= '0;
           if (fetch.req) begin
             state_q <= StEntry;
           end
         end
         StEntry: begin
-          issue_q <= '0;
+          issue_q <= issue_q + 1'b1;
           state_q <= StRead;
         end
         StRead: begin
           if (issue) begin
             issue_q <= issue_q + 1'b1;
           end else begin
-            state_q <= StDone;
+            state_q <= StIdle;
           end
         end
         default: begin
@@ -116,7 +123,7 @@ module lsc_dec_fetch
       own_q <= vstate.rdata[vram_lane(vertex_q)];
     end
     if (issue) begin
-      capture_idx_q <= issue_q;
+      capture_idx_q <= end_idx;
       capture_vertex_q <= end_vertex;
     end
     if (capture_q) begin
@@ -181,7 +188,8 @@ module lsc_dec_fetch
     fetch.edges[EdgeBoundary].other_state = '0;
   end
 
-  assign fetch.done  = state_q == StDone;
+  // Results settle in the cycle after done, when the client first reads them
+  assign fetch.done  = state_q == StRead && !issue;
   assign fetch.state = own_q;
 
 endmodule

@@ -641,7 +641,7 @@ module lsc_dec_engine_tb;
     $display("engine: clearing the vertex state after reset");
 
     // Small dense windows
-    for (int t = 0; t < 20; t++) begin
+    for (int t = 0; t < ($test$plusargs("sparse_only") ? 0 : 20); t++) begin
       int w;
       w = $urandom_range(1, 4);
       build_window(w, $urandom_range(1, w), 4, 3, 5, 20);
@@ -655,7 +655,7 @@ module lsc_dec_engine_tb;
     end
 
     // Heavy windows up to overflow
-    for (int t = 0; t < 3; t++) begin
+    for (int t = 0; t < ($test$plusargs("sparse_only") ? 0 : 3); t++) begin
       build_window(32, 16, 60, 2, 2, 20);
       run_window($sformatf("heavy %0d", t));
     end
@@ -667,7 +667,7 @@ module lsc_dec_engine_tb;
     end
     // One defect far from any boundary
     build_graph(1'b0);
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < ($test$plusargs("sparse_only") ? 0 : 2); t++) begin
       build_window(t == 0 ? 8 : 32, t == 0 ? 4 : 16, 0, 0, 0, 0);
       for (int o = 0; o < layers; o++) begin
         for (int k = 0; k < NumWords; k++) ers[o][k] = 1'b0;
