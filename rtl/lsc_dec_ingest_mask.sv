@@ -134,15 +134,19 @@ module lsc_dec_ingest_mask
     pair_found = 1'b0;
     pair_slot  = '0;
     for (int slot = 0; slot < Slots; slot++) begin
-      age[slot] = pair_round - round_q[slot];
+      age[slot]   = pair_round - round_q[slot];
       match[slot] = kept_q[slot] && round_q[slot] == pair_round;
-      release_hit[slot] = pair_valid && kept_q[slot] && !age[slot][RoundW-1];
     end
     for (int slot = 0; slot < Slots; slot++) begin
       if (match[slot] && (match & older_q[slot]) == '0) begin
         pair_found = 1'b1;
         pair_slot  = SlotIdxW'(slot);
       end
+    end
+
+    // Release only when the event frame found its round
+    for (int slot = 0; slot < Slots; slot++) begin
+      release_hit[slot] = pair_valid && pair_found && kept_q[slot] && !age[slot][RoundW-1];
     end
   end
 

@@ -81,16 +81,18 @@ module lsc_dec_ram_1r1w #(
 
   // Track the pending write
   // It clears itself in any cycle without a read of its word, so it needs no
-  // reset as long as the client holds rd_en low in reset.
+  // reset as long as the client holds rd_en low in reset. The mask loads in
+  // every cycle that does not hold a write back, so that synthesis never
+  // takes it for a constant when the client ties wr_mask high.
   always_ff @(posedge clk) begin
     pend_valid <= pend_next;
     if (pend_valid && pend_hit && wr_en && wr_addr == pend_addr) begin
       pend_data <= merged_data;
       pend_mask <= merged_mask;
-    end else if (!(pend_valid && pend_hit) && wr_en) begin
+    end else if (!(pend_valid && pend_hit)) begin
       pend_addr <= wr_addr;
       pend_data <= wr_data;
-      pend_mask <= wr_mask;
+      pend_mask <= wr_en ? wr_mask : '0;
     end
   end
 

@@ -211,7 +211,7 @@ module lsc_dec_ingest_tb;
       age = layer.round - kept[index].round;
       if (age[15]) remaining.push_back(kept[index]);
     end
-    kept = remaining;
+    if (found) kept = remaining;
     if (!found) begin
       layer.mask = prev_mask;
       layer.lost = 1'b1;
