@@ -170,15 +170,17 @@ package lsc_dec_errors_pkg;
       if (mask[s] && tile.used[s] && chance(p)) measurement_error(s);
     endfunction
 
-    // Draw one error of the patch: a data error or a measurement error
+    // Draw one error of the patch, its seams' own qubits and slots included:
+    // a data error or a measurement error
     function void random_error(int patch);
       int unsigned candidates[$];
       int unsigned pick;
       slot_vec_t   slots;
       foreach (tile.mechanisms[m])
-      if (tile.mechanisms[m].patch == patch && mechanism_active(m)) candidates.push_back(m);
-      slots = tile.patch_mask(patch) & mask;
-      pick  = draw_below(2);
+      if (tile.patch_of_mechanism(m) == patch && mechanism_active(m)) candidates.push_back(m);
+      slots = '0;
+      for (int s = 0; s < NumSlots; s++) slots[s] = mask[s] && tile.patch_of_slot(s) == patch;
+      pick = draw_below(2);
       if (pick == 0 || slots == '0) begin
         data_error(candidates[draw_below(candidates.size())]);
         return;

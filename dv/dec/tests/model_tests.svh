@@ -71,11 +71,12 @@ module lsc_dec_model_tests;
   // Random errors of weight at most (d - 1) / 2 per patch in any window, with
   // a ZZ merge and split between patches 0 and 1 every 4d rounds
   task automatic truth_test(int unsigned distance, int unsigned commit, int unsigned buffer,
-                            int unsigned rounds, int unsigned seed, bit erasures, int breaks = 0);
+                            int unsigned rounds, int unsigned seed, bit erasures, int breaks = 0,
+                            bit parity_rounds = 0);
     lsc_dec_graph_builder tile;
     lsc_dec_errors        source;
     lsc_dec_model         model;
-    int width, span, block, limit, merge_start, merge_rounds, budget;
+    int width, span, block, limit, merge_start, merge_rounds, budget, flipped;
     round_t round;
     session_t session;
     string name;
@@ -86,7 +87,7 @@ module lsc_dec_model_tests;
         buffer,
         seed,
         erasures ? " erasures" : "",
-        breaks == 1 ? " flushes" : breaks == 2 ? " sessions" : ""
+        breaks == 1 ? " flushes" : breaks == 2 ? " sessions" : parity_rounds ? " parity rounds" : ""
     );
     $display("%s: start", name);
 
@@ -142,11 +143,19 @@ module lsc_dec_model_tests;
       if (phase == merge_start + merge_rounds)
         source.list_op(2 + seam_number - 1, 8'(2 * seam_number), seam_number, 0);
 
-      // At most limit errors in each span, on one patch
-      if (r % block == 0) budget = limit;
-      if (r % block < span && budget > 0 && source.draw_below(2) == 0) begin
-        source.random_error((r / block) % 3);
-        budget--;
+      // At most limit errors in each span, on one patch, or up to limit
+      // errors in the opening round of one merge and the split round of the next
+      if (!parity_rounds) begin
+        if (r % block == 0) budget = limit;
+        if (r % block < span && budget > 0 && source.draw_below(2) == 0) begin
+          source.random_error((r / block) % 3);
+          budget--;
+        end
+      end else if ((r / (4 * distance)) % 2 == 0 ? phase == merge_start :
+                   phase == merge_start + merge_rounds) begin
+        int count;
+        count = source.draw_below(limit + 1);
+        repeat (count) source.random_error(seam_number == 1 ? 0 : 1);
       end
       if (erasures && source.draw_below(8) == 0) source.erase_word(source.draw_below(NumWords));
       if (erasures && source.draw_below(64) == 0) source.lose_round();
@@ -154,8 +163,11 @@ module lsc_dec_model_tests;
     end
     model.flush();
     compare_truth(model, source, name);
-    $display("%s: %0d rounds, %0d errors, %0d windows, %0d records, %0d gap flushes", name, rounds,
-             source.injected, model.windows.size(), model.records.size(), model.counters[CntFlush]);
+    flipped = 0;
+    foreach (source.op_truth[i]) flipped += source.op_truth[i].flip;
+    $display("%s: %0d rounds, %0d errors, %0d windows, %0d records (%0d flipped), %0d gap flushes",
+             name, rounds, source.injected, model.windows.size(), model.records.size(), flipped,
+             model.counters[CntFlush]);
   endtask
 
   // Every single data error and measurement error alone, on a tile whose
@@ -495,6 +507,12 @@ module lsc_dec_model_tests;
     end
     if (test == "erasures" || test == "all") begin
       truth_test(5, 4, 6, 400, seed, 1);
+    end
+    if (test == "parity" || test == "all") begin
+      truth_test(3, 2, 4, 400, seed, 0, 0, 1);
+      truth_test(5, 4, 6, 400, seed, 0, 0, 1);
+      truth_test(7, 4, 8, 400, seed, 0, 0, 1);
+      truth_test(9, 8, 8, 400, seed, 1, 0, 1);
     end
     if (test == "breaks" || test == "all") begin
       truth_test(5, 3, 5, 400, seed, 0, 1);
