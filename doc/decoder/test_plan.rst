@@ -81,6 +81,10 @@ Tests
      - Reset value of every register, ``pslverr`` on unlisted and unaligned
        offsets, nothing changed by them
      - Registers
+   * - ``regs_header``
+     - Offsets, reset values, field shifts and masks, causes and sizes of
+       ``sw/lsc_dec_regs.h``, read as text, against the register table
+     - Registers, Interrupts, Sizes
    * - ``regs_access``
      - Read-write fields and reserved bits, ``CTRL`` over its range,
        ``FLUSH`` reading 0, ``GRAPH_DATA2`` stepping the slot within its bank,
@@ -144,12 +148,17 @@ Tests
      - Event frames
    * - ``malformed_event_frames``
      - Frames of 9, 21 and 1 beats and one with no ``ev_tlast``, delimited,
-       counted and stored as lost
+       counted and stored as lost, with the input counters compared after
+       each of them
      - Event frames
    * - ``malformed_mask_frames``, ``mask_frames_ahead``
      - Mask frames of 16, 18 and 2 beats, and a fifth kept mask frame,
        dropped and counted in ``CNT_MASK_DROP``
      - Mask frames
+   * - ``unpaired_frame_keeps_masks``
+     - An event frame of a round with no kept mask frame leaves the kept mask
+       frames of other rounds, which pair with their event frames after it
+     - Mask frames, Event frames
    * - ``round_gap``, ``session_change``
      - A missing round and a new session number, each flushing what is stored
        and counted in ``CNT_FLUSH``

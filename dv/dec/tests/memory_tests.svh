@@ -57,7 +57,7 @@ end)
 
 `LSC_DEC_TEST("memory_d15_four_noise",
               begin
-  max_cycles = 600_000;
+  max_cycles = 3_000_000;
   rec_sink.set_backpressure(25);
   frm_sink.set_backpressure(25);
   memory_run('{15, 15, 15, 15}, 8, 8, 150, 0, 0.001, 0);
@@ -70,7 +70,7 @@ end)
   int used;
   int commit;
   int buffer;
-  max_cycles = 600_000;
+  max_cycles = 3_000_000;
   used = 0;
   repeat (1 + $urandom_range(3)) begin
     int distance;

@@ -145,7 +145,10 @@ module lsc_dec_model_tests;
 
       // At most limit errors in each span, on one patch, or up to limit
       // errors in the opening round of one merge and the split round of the next
-      if (!parity_rounds) begin
+      // Leave the rounds before the final flush quiet, whose open top cannot
+      // tell a data error from a measurement error
+      if (r + width + distance >= rounds) begin
+      end else if (!parity_rounds) begin
         if (r % block == 0) budget = limit;
         if (r % block < span && budget > 0 && source.draw_below(2) == 0) begin
           source.random_error((r / block) % 3);

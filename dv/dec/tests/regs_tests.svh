@@ -283,10 +283,11 @@ task automatic clear_against_cause(int offset);
   reg_write(RegIrqStatus, 32'h1F);
   wait_cycles(2);
 
-  // The cause is set frame_cause_latency - 1 edges after the beat, and the
-  // access edge comes 2 edges after the write is handed to the bus model
+  // irq is sampled high frame_cause_latency edges after the beat, so the
+  // cause was set frame_cause_latency - 2 edges after it; the access edge
+  // comes 2 edges after the write is handed to the bus model
   beat_at = 0;
-  write_at = frame_cause_latency - 1 - 2 - offset + 1;
+  write_at = frame_cause_latency - 3 - offset;
   shift = write_at < 0 ? -write_at : 0;
   beat_at += shift;
   write_at += shift;
@@ -423,8 +424,7 @@ task automatic expect_field(string name, int shift, int width);
   expect_header({name, "_MASK"}, ((1 << width) - 1) << shift);
 endtask
 
-`LSC_DEC_TEST("regs_header",
-              begin
+task automatic check_header();
   bit found;
   read_header("sw/lsc_dec_regs.h", found);
   if (!found) fail("sw/lsc_dec_regs.h cannot be read, so the header is not checked");
@@ -432,7 +432,8 @@ endtask
     note($sformatf("%0d numeric definitions in sw/lsc_dec_regs.h", header_value.num()));
 
     // Offsets, and reset values that the header gives
-    foreach (reg_table[index]) expect_header({"LSC_DEC_", reg_table[index].name}, reg_table[index].offset);
+    foreach (reg_table[index])
+    expect_header({"LSC_DEC_", reg_table[index].name}, reg_table[index].offset);
     expect_header("LSC_DEC_ID_VALUE", 32'h4C44_0001);
     expect_header("LSC_DEC_CTRL_RESET", 32'h0000_0404);
     expect_header("LSC_DEC_STATUS_RESET", 0);
@@ -490,4 +491,9 @@ endtask
     expect_header("LSC_DEC_SWAP_AHEAD_ROUNDS", 81);
     note($sformatf("%0d header values checked", header_checks));
   end
+endtask
+
+`LSC_DEC_TEST("regs_header",
+              begin
+  check_header();
 end)

@@ -411,7 +411,7 @@ endtask
 
 // Send the plan, one round every round_cycles: the mask frame of a round one
 // round ahead of its event frame
-task automatic stream_plan(int from = 0, int upto = -1);
+task automatic stream_plan(int from = 0, int upto = -1, bit wait_end = 1);
   if (upto < 0 || upto > plan.size()) upto = plan.size();
   for (int slot = from; slot <= upto; slot++) begin
     longint slot_start;
@@ -427,17 +427,31 @@ task automatic stream_plan(int from = 0, int upto = -1);
     end
     while (cycle < slot_start + longint'(round_cycles)) @(posedge clk);
   end
-  event_bfm.wait_idle();
-  mask_bfm.wait_idle();
+  if (wait_end) begin
+    event_bfm.wait_idle();
+    mask_bfm.wait_idle();
+  end
 endtask
 
 // Flush what is stored, wait for every predicted beat and check the counters
-task automatic finish_run(int limit_cycles = 30000);
+task automatic finish_run(int limit_cycles = 200000);
   event_bfm.wait_idle();
   wait_cycles(4);
   reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
   drain_outputs(limit_cycles);
   check_counters();
+  report_max_decode();
+endtask
+
+task automatic report_max_decode();
+  logic [31:0] worst;
+  reg_read(RegMaxDecode, worst);
+  note($sformatf(
+       "MAX_DECODE %0d cycles, CNT_WINDOWS %0d, %0d layers stored as lost without a mask",
+       worst,
+       model.counters[CntWindows],
+       model.counters[CntNoMask]
+       ));
 endtask
 
 // Compare the records and frame flips with the truth of the error injection

@@ -55,7 +55,6 @@ end)
   plan[30].event_beats = 1;
   plan[30].event_last = 0;
 
-  // Compare the counters after each of them
   stream_plan(0, 10);
   check_counters(1);
   stream_plan(10, 17);

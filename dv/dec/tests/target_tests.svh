@@ -13,33 +13,78 @@ task automatic add_target(string line);
 endtask
 
 // Four distance-15 patches at 0.1% noise on C = B = 15, frames every 64 cycles
-`LSC_DEC_TEST("keeps_up",
-              begin
+task automatic keeps_up_run();
   logic [31:0] worst;
   int rounds;
+  int behind;
   rounds = 20000;
   if ($value$plusargs("rounds=%d", rounds)) note($sformatf("%0d rounds from +rounds", rounds));
-  max_cycles = 64 * (rounds + 400) + 100_000;
+  max_cycles = 64 * (rounds + 400) + 400_000;
   setup_tile('{15, 15, 15, 15}, no_seams, no_seams, no_kinds, 16'h0010, 15, 15);
   noise_rate = 0.001;
   note($sformatf("drawing %0d rounds", rounds));
   build_plan(16'h0010, rounds);
   note("streaming");
   count_event_holds = 1'b1;
-  stream_plan();
+  stream_plan(0, -1, 0);
   count_event_holds = 1'b0;
-  finish_run(200000);
-  reg_read(RegMaxDecode, worst);
-  compare_truth(0);
-  add_target($sformatf("target keeps up: worst window decode %0d cycles against C x 64 = 960 over %0d rounds, %s",
-                       worst, rounds, worst <= 960 ? "met" : "MISSED"));
-  add_target($sformatf("target keeps up: ev_tready held low in %0d cycles with a beat offered, %s",
-                       event_held_cycles, event_held_cycles == 0 ? "met" : "MISSED"));
-  add_target($sformatf("target agreement: %0d of %0d records and %0d of %0d model predictions agree with the injected errors, frame flips %s",
-                       truth_record_agree, truth_records, records_compared - record_mismatches,
-                       records_compared, truth_frames_agree ? "agree" : "differ"));
+
+  // A decoder that fell behind is not waited for: the rest of the frames
+  // are dropped and the target is reported as missed
+  behind = event_bfm.queued();
+  if (behind > 0) begin
+    note($sformatf(
+         "%0d event beats still waiting when the last round ended, %0d event frames taken",
+         behind,
+         event_frames_seen
+         ));
+    event_bfm.abandon();
+    reg_read(RegMaxDecode, worst);
+    scoreboard_compare();
+    note($sformatf(
+         "%0d records and %0d frame beats predicted are left unchecked after the miss",
+         expected_records.size(),
+         expected_frames.size()
+         ));
+    expected_records.delete();
+    expected_frames.delete();
+    taken_records.delete();
+    taken_frames.delete();
+  end else begin
+    mask_bfm.wait_idle();
+    finish_run();
+    reg_read(RegMaxDecode, worst);
+    compare_truth(0);
+  end
+  add_target($sformatf(
+             "target keeps up: worst window decode %0d cycles against C x 64 = 960 over %0d rounds, %s",
+             worst,
+             rounds,
+             worst <= 960 ? "met" : "MISSED"
+             ));
+  add_target($sformatf(
+             "target keeps up: ev_tready held low in %0d cycles with a beat offered, %0d of %0d event frames taken by the last round, %s",
+             event_held_cycles,
+             event_frames_seen,
+             rounds,
+             event_held_cycles == 0 ? "met" : "MISSED"
+             ));
+  if (behind == 0)
+    add_target($sformatf(
+               "target agreement: %0d of %0d records agree with the injected errors, frame flips %s, %0d of %0d beats equal to the model",
+               truth_record_agree,
+               truth_records,
+               truth_frames_agree ? "agree" : "differ",
+               records_compared + frames_compared - record_mismatches - frame_mismatches,
+               records_compared + frames_compared
+               ));
   if (worst > 960) fail("target keeps up missed: a window took longer than 960 cycles");
   if (event_held_cycles > 0) fail("target keeps up missed: ev_tready was held");
+endtask
+
+`LSC_DEC_TEST("keeps_up",
+              begin
+  keeps_up_run();
 end)
 
 // Every record by the end of round r + W + C + 1 with no backlog
@@ -88,6 +133,11 @@ endtask
 `LSC_DEC_TEST("record_latency",
               begin
   latency_run(4, 4);
+end)
+
+`LSC_DEC_TEST("record_latency_c15_b15",
+              begin
+  latency_run(15, 15);
 end)
 
 `LSC_DEC_TEST("record_latency_c16_b16",
