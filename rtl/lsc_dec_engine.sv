@@ -58,6 +58,8 @@ module lsc_dec_engine
   lsc_dec_gvert_if gvert_peel ();
   lsc_dec_lrd_if rows_load ();
   lsc_dec_lrd_if rows_fetch ();
+  lsc_dec_list_if #(.Width(VertexW)) members ();
+  lsc_dec_list_if #(.Width($bits(order_entry_t))) order ();
 
   assign peel_phase = state_q == StPeel;
 
@@ -152,7 +154,8 @@ module lsc_dec_engine
       .rows      (rows_load.client),
       .fetch     (fetch_grow.client),
       .vstate    (vstate_grow.client),
-      .ctab      (ctab_grow.client)
+      .ctab      (ctab_grow.client),
+      .members   (members.client)
   );
 
   lsc_dec_peel u_peel (
@@ -169,7 +172,8 @@ module lsc_dec_engine
       .vstate       (vstate_peel.client),
       .ctab         (ctab_peel.client),
       .gvert        (gvert_peel.engine),
-      .corr         (corr)
+      .corr         (corr),
+      .order        (order.client)
   );
 
   lsc_dec_fetch u_fetch (
@@ -305,6 +309,41 @@ module lsc_dec_engine
       .wdata(ctab_wdata),
       .wmask('1),
       .rdata(ctab_rdata)
+  );
+
+  // Member list during growth, order list during peeling, in one RAM
+  localparam int unsigned ListW = $bits(order_entry_t) + VertexW;
+
+  logic                list_en;
+  logic                list_we;
+  member_t             list_addr;
+  logic    [ListW-1:0] list_wdata;
+  logic    [ListW-1:0] list_wmask;
+  logic    [ListW-1:0] list_rdata;
+
+  assign list_en = members.en || order.en;
+  assign list_we = order.en ? order.we : members.we;
+  assign list_addr = order.en ? order.addr : members.addr;
+  assign list_wdata = {order.wdata, members.wdata};
+  assign list_wmask = order.en ? {{$bits(
+      order_entry_t
+  ) {1'b1}}, {VertexW{1'b0}}} : {{$bits(
+      order_entry_t
+  ) {1'b0}}, {VertexW{1'b1}}};
+  assign members.rdata = list_rdata[VertexW-1:0];
+  assign order.rdata = list_rdata[ListW-1:VertexW];
+
+  lsc_dec_ram_1p #(
+      .Depth(MaxMembers),
+      .Width(ListW)
+  ) u_lists (
+      .clk  (clk),
+      .en   (list_en),
+      .we   (list_we),
+      .addr (list_addr),
+      .wdata(list_wdata),
+      .wmask(list_wmask),
+      .rdata(list_rdata)
   );
 
 endmodule

@@ -20,7 +20,8 @@ module lsc_dec_grow
     lsc_dec_lrd_if.client    rows,
     lsc_dec_fetch_if.client  fetch,
     lsc_dec_vstate_if.client vstate,
-    lsc_dec_ctab_if.client   ctab
+    lsc_dec_ctab_if.client   ctab,
+    lsc_dec_list_if.client   members
 );
 
   typedef enum logic [4:0] {
@@ -507,18 +508,11 @@ module lsc_dec_grow
     endcase
   end
 
-  lsc_dec_ram_1p #(
-      .Depth(MaxMembers),
-      .Width(VertexW)
-  ) u_members (
-      .clk  (clk),
-      .en   (mem_en),
-      .we   (mem_we),
-      .addr (mem_addr),
-      .wdata(mem_wdata),
-      .wmask('1),
-      .rdata(mem_rdata)
-  );
+  assign members.en = mem_en;
+  assign members.we = mem_we;
+  assign members.addr = mem_addr;
+  assign members.wdata = mem_wdata;
+  assign mem_rdata = members.rdata;
 
   // Vertex state reads and writes
   always_comb begin

@@ -18,7 +18,8 @@ module lsc_dec_peel
     lsc_dec_vstate_if.client vstate,
     lsc_dec_ctab_if.client   ctab,
     lsc_dec_gvert_if.engine  gvert,
-    lsc_dec_corr_if.peel     corr
+    lsc_dec_corr_if.peel     corr,
+    lsc_dec_list_if.client   order
 );
 
 
@@ -327,18 +328,11 @@ module lsc_dec_peel
     endcase
   end
 
-  lsc_dec_ram_1p #(
-      .Depth(MaxMembers),
-      .Width($bits(order_entry_t))
-  ) u_order (
-      .clk  (clk),
-      .en   (ord_en),
-      .we   (ord_we),
-      .addr (ord_addr),
-      .wdata(ord_wdata),
-      .wmask('1),
-      .rdata(ord_rdata)
-  );
+  assign order.en = ord_en;
+  assign order.we = ord_we;
+  assign order.addr = ord_addr;
+  assign order.wdata = ord_wdata;
+  assign ord_rdata = order.rdata;
 
   // Fetch each vertex taken from the queue
   assign fetch.req = state_q == PeelBfsRequest;

@@ -7,6 +7,7 @@ rtl/lsc_dec_engine_pkg.sv
 rtl/lsc_dec_vstate_if.sv
 rtl/lsc_dec_ctab_if.sv
 rtl/lsc_dec_fetch_if.sv
+rtl/lsc_dec_list_if.sv
 rtl/lsc_dec_ram_1p.sv
 rtl/lsc_dec_fetch.sv
 rtl/lsc_dec_grow.sv

@@ -615,8 +615,9 @@ module lsc_dec_engine_tb;
       $error("%s: correction edges in an overflowed window", name);
       errors++;
     end
-    $display("%s: W %0d C %0d steps %0d edges %0d overflow %0d cycles %0d", name, layers,
-             commit_layers, step_count, seen.size(), got_overflow, cycles);
+    $display("%s: W %0d C %0d defects %0d members %0d steps %0d edges %0d overflow %0d cycles %0d",
+             name, layers, commit_layers, u_dut.u_grow.clusters_q, u_dut.u_grow.count_q,
+             step_count, seen.size(), got_overflow, cycles);
   endtask
 
   initial begin
