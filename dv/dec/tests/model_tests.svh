@@ -77,6 +77,7 @@ module lsc_dec_model_tests;
     lsc_dec_errors        source;
     lsc_dec_model         model;
     int width, span, block, limit, merge_start, merge_rounds, budget, flipped;
+    bit quiet;
     round_t round;
     session_t session;
     string name;
@@ -144,22 +145,20 @@ module lsc_dec_model_tests;
         source.list_op(2 + seam_number - 1, 8'(2 * seam_number), seam_number, 0);
 
       // At most limit errors in each span, on one patch, or up to limit
-      // errors in the opening round of one merge and the split round of the next
-      // Leave the rounds before the final flush quiet, whose open top cannot
-      // tell a data error from a measurement error
-      if (r + width + distance >= rounds) begin
-      end else if (!parity_rounds) begin
+      // errors in the opening round of one merge and the split round of the
+      // next. The rounds before the final flush stay quiet, because its open
+      // top cannot tell a data error from a measurement error.
+      quiet = r + width + distance >= rounds;
+      if (!quiet && !parity_rounds) begin
         if (r % block == 0) budget = limit;
         if (r % block < span && budget > 0 && source.draw_below(2) == 0) begin
           source.random_error((r / block) % 3);
           budget--;
         end
-      end else if ((r / (4 * distance)) % 2 == 0 ? phase == merge_start :
-                   phase == merge_start + merge_rounds) begin
-        int count;
-        count = source.draw_below(limit + 1);
-        repeat (count) source.random_error(seam_number == 1 ? 0 : 1);
       end
+      if (!quiet && parity_rounds && ((r / (4 * distance)) % 2 == 0 ?
+          phase == merge_start : phase == merge_start + merge_rounds))
+        repeat (source.draw_below(limit + 1)) source.random_error(seam_number == 1 ? 0 : 1);
       if (erasures && source.draw_below(8) == 0) source.erase_word(source.draw_below(NumWords));
       if (erasures && source.draw_below(64) == 0) source.lose_round();
       feed_round(model, source);
