@@ -147,6 +147,11 @@ module lsc_dec_engine_tb;
             // Listing with no reverse, never an edge
             entries[bank][s].neighbor[i].present = 1'b1;
             entries[bank][s].neighbor[i].slot = slot_t'($urandom_range(NumSlots - 1));
+          end else if ($urandom_range(99) < 20) begin
+            // Listing of the slot itself or of an earlier neighbor again
+            entries[bank][s].neighbor[i].present = 1'b1;
+            entries[bank][s].neighbor[i].slot =
+                i > 0 && $urandom_range(1) ? entries[bank][s].neighbor[0].slot : slot_t'(s);
           end
           entries[bank][s].neighbor[i].label =
               $urandom_range(99) < 30 ? label_t'({1'b1, 4'($urandom)}) : '0;
