@@ -247,6 +247,71 @@ module lsc_dec_model_tests;
     $display("%s: %0d single errors failed", name, failures);
   endtask
 
+  // Every pair of errors on a ZZ merge of two patches, the first in the
+  // opening round and the second in the same round or the next
+  task automatic pairs_test(int unsigned distance, int unsigned commit, int unsigned buffer,
+                            int unsigned later);
+    lsc_dec_graph_builder tile;
+    lsc_dec_errors        probe;
+    string                name;
+    int                   choices[$];
+    int failures, runs;
+    name = $sformatf("pairs d=%0d C=%0d B=%0d second round +%0d", distance, commit, buffer, later);
+    $display("%s: start", name);
+    tile = new();
+    void'(tile.add_patch(distance, 0));
+    void'(tile.add_patch(distance, 256));
+    void'(tile.add_seam(0, 1, SeamZZ, 1, 768));
+    tile.build();
+
+    // Errors: every mechanism, then every slot for a measurement error
+    probe = new(tile, 1);
+    probe.start_round(16'd0, 8'd0, tile.all_patches_mask() | tile.seam_mask(0));
+    foreach (tile.mechanisms[m]) if (probe.mechanism_active(m)) choices.push_back(m);
+    for (int s = 0; s < NumSlots; s++)
+      if (tile.used[s]) choices.push_back(tile.mechanisms.size() + s);
+
+    failures = 0;
+    runs = 0;
+    foreach (choices[first])
+      for (int second = later == 0 ? first + 1 : 0; second < choices.size(); second++) begin
+        lsc_dec_errors source;
+        lsc_dec_model  model;
+        int            errors_before;
+        source = new(tile, first * 1000 + second + 1);
+        model  = new();
+        load_tile(model, tile);
+        void'(model.ctrl_write(commit, buffer));
+        model.op_write(8'd1, 5'd1, 1'b1);
+        model.op_write(8'd2, 5'd1, 1'b0);
+        model.mask_frame(make_mask_frame(16'hFFFF, '0));
+        for (int r = 0; r < 5 * distance; r++) begin
+          slot_vec_t mask;
+          mask = tile.all_patches_mask();
+          if (r >= distance && r <= 3 * distance) mask |= tile.seam_mask(0);
+          source.start_round(16'(r), 8'd3, mask);
+          if (r == distance) source.list_op(0, 8'd1, 1, 1);
+          if (r == 3 * distance) source.list_op(1, 8'd2, 1, 0);
+          if (r == distance) inject(source, tile, choices[first]);
+          if (r == distance + later) inject(source, tile, choices[second]);
+          feed_round(model, source);
+        end
+        model.flush();
+        runs++;
+        errors_before = errors;
+        compare_truth(model, source, $sformatf(
+                      "%s errors %0d and %0d", name, choices[first], choices[second]));
+        if (errors != errors_before) failures++;
+      end
+    $display("%s: %0d pairs, %0d failed", name, runs, failures);
+  endtask
+
+  // Inject error choice c: a mechanism, or past them a measurement error
+  function automatic void inject(lsc_dec_errors source, lsc_dec_graph_builder tile, int c);
+    if (c < tile.mechanisms.size()) source.data_error(c);
+    else source.measurement_error(c - tile.mechanisms.size());
+  endfunction
+
   // Counters and causes of the rules outside decoding
   task automatic rules_test();
     lsc_dec_model model;
@@ -531,6 +596,10 @@ module lsc_dec_model_tests;
       stress_test(9, 16, 16, 0.03, 100, seed);
     end
     if (test == "members" || test == "all") members_test(seed);
+    if (test == "pairs") begin
+      pairs_test(5, 4, 6, 0);
+      pairs_test(5, 4, 6, 1);
+    end
     if (test == "load") load_test(windows, seed);
     $display("%s: %0d checks, %0d errors", test, checks, errors);
     if (errors == 0) $display("PASS model_%s", test);
