@@ -60,6 +60,9 @@ Checks in every test
    * - ``ev_tready``, ``rec_tvalid``, ``frm_tvalid``, ``pready`` and ``irq``
        are low in reset and in the cycle that leaves it, and known outside it
      - Reset
+   * - ``ev_tready`` stays high inside an event frame, so that the input
+       holds off a header only
+     - Flow control
    * - Every access completes with no wait state, a ``GRAPH_DATA`` read within
        4 cycles
      - Registers

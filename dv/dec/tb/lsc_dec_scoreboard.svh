@@ -249,6 +249,9 @@ bit flush_deferred;
 longint event_header_cycle[$];
 round_t event_header_round[$];
 
+// Cycle at which the swap check of the latest request ends
+longint swap_check_end;
+
 // Register shadows for the model
 logic [31:0] shadow_ctrl;
 logic [31:0] shadow_graph_addr;
@@ -271,6 +274,7 @@ task automatic model_reset();
   mask_beats.delete();
   event_beats.delete();
   flush_deferred = 1'b0;
+  swap_check_end = -1;
   shadow_ctrl = 32'h0000_0404;
   shadow_graph_addr = 0;
   shadow_graph_data0 = 0;
@@ -328,7 +332,10 @@ task automatic model_apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0]
     end
     AddrGraphSwap: begin
       merged = strobe_merge(0, data, strb);
-      if (!err) model.graph_swap(merged[16], merged[15:0]);
+      if (!err) begin
+        model.graph_swap(merged[16], merged[15:0], 1'b1);
+        swap_check_end = cycle + SwapCheckCycles;
+      end
     end
     AddrOpAddr: if (!err) shadow_op_addr = strobe_merge(shadow_op_addr, data, strb) & 32'hFF;
     AddrOpData: begin
@@ -389,6 +396,14 @@ always @(posedge clk) begin
         pull_predictions();
       end
     end
+    if (swap_check_end >= 0 && cycle >= swap_check_end) begin
+      model.swap_check_ended();
+      swap_check_end = -1;
+    end
+
+    // The input may hold off a header only, never a beat inside a frame
+    if (event_beats.size() > 0 && rst_n_last === 1'b1 && ev_tready !== 1'b1)
+      fail($sformatf("ev_tready is low after beat %0d of an event frame", event_beats.size()));
     if (ev_tvalid === 1'b1 && ev_tready === 1'b1) begin
       if (event_beats.size() == 0) begin
         event_header_cycle.push_back(cycle);

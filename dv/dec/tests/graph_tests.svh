@@ -133,3 +133,33 @@ end)
   stream_plan();
   finish_run();
 end)
+
+// A swap named only 10 rounds ahead: its check ends 80 rounds after the
+// request, so the first layer stored after the check takes the new bank
+`LSC_DEC_TEST("graph_swap_late",
+              begin
+  slot_vec_t removed;
+  max_cycles = 600_000;
+  stream_setup(4, 4, 300);
+  removed = graph.patch_mask(0);
+  fork
+    stream_plan();
+    begin
+      for (int slot = 0; slot < NumSlots; slot++) if (removed[slot]) graph.entry[slot].valid = 1'b0;
+      load_graph(1);
+      wait (event_header_cycle.size() > 0);
+      begin
+        longint last_header;
+        last_header = event_header_cycle[$];
+        while (event_header_cycle[$] == last_header) @(posedge clk);
+      end
+      wait_cycles(30);
+      note($sformatf("swap to bank 1 named at round %0h, 10 rounds ahead",
+                     event_header_round[$] + 16'd10));
+      swap_graph(1, event_header_round[$] + 16'd10, 0);
+      wait_cycles(64 * 100);
+      reg_check(RegStatus, 32'h0000_0C00, 32'h0000_1C00);
+    end
+  join
+  finish_run();
+end)

@@ -125,6 +125,17 @@ end)
   drain_outputs();
 end)
 
+// Write every entry of a bank empty. After power-up the RAMs hold anything,
+// and a swap check reads the listings of every entry, so a bank is cleared
+// before a test swaps to it.
+task automatic clear_bank(bit bank);
+  note($sformatf("writing bank %0d empty", bank));
+  reg_write(RegGraphAddr, {21'h0, bank, 10'h0});
+  reg_write(RegGraphData0, 0);
+  reg_write(RegGraphData1, 0);
+  for (int slot = 0; slot < NumSlots; slot++) reg_write(RegGraphData2, 0);
+endtask
+
 // Byte strobes
 `LSC_DEC_TEST("regs_strobes",
               begin
@@ -198,6 +209,7 @@ end)
   check_unlisted(8);
 
   note("graph writes to a bank named by a pending swap");
+  clear_bank(1);
   reg_write(RegGraphSwap, 32'h0001_0100);
   reg_write(RegGraphAddr, 32'h0000_0405);
   reg_write(RegGraphData0, 32'h1);
@@ -345,6 +357,8 @@ endtask
   expect_irq(5'h01, 5'h01);
 
   note("a graph refusal raises the graph cause beside it");
+  clear_bank(0);
+  reg_write(RegGraphAddr, 0);
   reg_write(RegGraphSwap, 32'h0000_0000);
   reg_write_expect(RegGraphData2, 32'h0, 4'hF, 1);
   expect_irq(5'h09, 5'h01);
