@@ -163,7 +163,7 @@ A reset drops every stored layer, the pending mask frames, the carried
 defects, the running results and the contents of the output queues, ends the
 window, clears the operation table, the counters and the interrupt status, and
 returns every register to its reset value. The graph table RAMs keep their
-contents, but both banks read as empty (no valid slot) until you write them
+contents, but every entry of both banks reads as not valid until you write it
 again, and no bank is active.
 
 After a reset the mask monitor ignores beats up to and including the first
@@ -188,7 +188,8 @@ The decoder keeps up to 4 mask frames that no event frame has yet used. A
 mask frame that arrives while 4 are kept is dropped and counted in
 ``CNT_MASK_DROP``. When an event frame of round ``r`` is paired, every kept
 mask frame of round ``r`` or earlier in serial order (the round difference
-modulo 65,536 below 32,768) is released.
+modulo 65,536 below 32,768) is released. If two kept frames have the round of
+the event frame, the older one pairs and both are released.
 
 Event frames
 ------------
@@ -208,7 +209,8 @@ with ``ev_tlast`` high, in the controller's format.
    * - 17
      - erasure present (ignored, the erasure beat is used)
    * - 23:20
-     - parity round of context 0 to 3 (bit 20 is context 0)
+     - parity round of context 0 to 3 (bit 20 is context 0); the header lists
+       the operation of context ``c`` only when its bit is set
    * - 24 + 8c + 7 : 24 + 8c
      - operation ID of context ``c``
    * - 63:56
@@ -222,11 +224,12 @@ An event frame whose ``ev_tlast`` does not fall on its 18th beat is malformed.
 Its beats up to and including the one with ``ev_tlast`` high (or the 18th, if
 ``ev_tlast`` is still low) are one frame. It is counted in ``CNT_MALFORMED``,
 raises the frame cause, and is stored as a lost layer of the round, session
-and operations of its header.
+and operations of its header. It pairs with a kept mask frame like any other
+event frame.
 
 An event frame is paired with the kept mask frame of its round. If there is
 none, the layer is stored as lost, with the mask of the previous stored layer
-(all zero if there is none), and it is counted in ``CNT_NO_MASK`` and raises
+(all zero if no layer was stored since reset or the last flush), and it is counted in ``CNT_NO_MASK`` and raises
 the frame cause.
 
 Records
@@ -324,7 +327,9 @@ The graph must be symmetric: slot ``u`` lists ``v`` exactly when ``v`` lists
 slot is not ``u`` itself, both slots have ``VALID`` set, and ``u`` does not
 list the same slot in an earlier position. Any other listing is not used, and
 it is counted in ``CNT_ASYM`` with the graph cause by the check that precedes
-a swap, once per listing.
+a swap, once per listing. A check that a new request replaces stops, and the
+listings that it has counted by then stay counted, so you should let a check
+end before you request the next swap if you compare the count.
 
 Swaps
 -----
@@ -375,8 +380,8 @@ Round ``r`` is fresh for slot ``s`` when either:
 * mask bit ``s`` of the previous stored layer is clear (there is no previous
   layer after reset and after every flush, and then every bit counts as
   clear), or
-* the header of round ``r`` lists an operation whose operation table entry
-  has opens set and a seam number that is ``SEAM`` of ``s`` and not zero.
+* the header of round ``r`` lists an operation whose operation table entry,
+  as it stands when the layer is stored, has opens set and a seam number that is ``SEAM`` of ``s`` and not zero.
 
 Vertex ``(s, r)`` is a detector when ``VALID`` of ``s`` is set, mask bit
 ``s`` of round ``r`` is set, and round ``r`` is not fresh for ``s`` or
@@ -499,7 +504,9 @@ Operations and frame
 
 An operation listed in the header of layer ``r`` has outcome equal to the
 product of the raw results in round ``r`` of the slots whose ``SEAM`` equals
-its operation table seam. A committed edge flips it when it changes an odd
+its operation table seam, read when the layer is committed. You must not
+rewrite the entry of an operation ID while a stored layer lists it. A
+committed edge flips it when it changes an odd
 number of those results:
 
 * the time edge from ``(s, r)`` up changes the result of ``(s, r)``;
