@@ -24,7 +24,9 @@ weight of every patch at most (d-1)/2 within any window, it also requires
 every record and the XOR of all frame beats to agree with that truth.
 
 Every draw comes from ``$urandom`` on the seed of the run, so a test name and a
-seed repeat a run exactly.
+seed repeat a run exactly. After power-up the graph RAMs can hold anything, and
+a swap check reads the listings of every entry, so every test writes all 1,024
+entries of a bank before it swaps to it.
 
 Running the tests
 =================
@@ -117,6 +119,10 @@ Tests
      - A swap request replaced while pending, refused writes to the active
        bank, to a pending bank and to a bank that stored layers still name,
        and an accepted write once the last of them is released
+     - Swaps
+   * - ``graph_swap_late``
+     - A swap named only 10 rounds ahead, whose check ends 80 rounds after the
+       request, taken by the first layer stored after the check
      - Swaps
    * - ``graph_asymmetric_listings``
      - Asymmetric, self, repeated and invalid-slot listings counted once each

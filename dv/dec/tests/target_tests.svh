@@ -3,9 +3,12 @@
 // Cycles in which a beat was offered and ev_tready was low
 longint event_held_cycles;
 bit count_event_holds;
+longint first_hold_cycle;
 always @(posedge clk)
-  if (count_event_holds && ev_tvalid === 1'b1 && ev_tready !== 1'b1)
+  if (count_event_holds && ev_tvalid === 1'b1 && ev_tready !== 1'b1) begin
+    if (event_held_cycles == 0) first_hold_cycle = cycle;
     event_held_cycles++;
+  end
 
 task automatic add_target(string line);
   target_lines.push_back(line);
@@ -26,8 +29,32 @@ task automatic keeps_up_run();
   build_plan(16'h0010, rounds);
   note("streaming");
   count_event_holds = 1'b1;
-  stream_plan(0, -1, 0);
+  fork
+    stream_plan(0, -1, 0);
+    begin
+      logic [31:0] early;
+      longint start;
+      start = cycle;
+      for (int index = 0; index < 3; index++) begin
+        int upto;
+        upto = index == 0 ? 60 : (index == 1 ? 200 : 1000);
+        while (cycle < start + 64 * upto) @(posedge clk);
+        reg_read(RegMaxDecode, early);
+        note($sformatf(
+             "MAX_DECODE %0d cycles after %0d rounds, %0d event frames taken",
+             early,
+             upto,
+             event_frames_seen
+             ));
+      end
+    end
+  join
   count_event_holds = 1'b0;
+  if (event_held_cycles > 0)
+    note($sformatf(
+         "ev_tready first held a beat %0d cycles after the stream started",
+         first_hold_cycle - plan_event_cycle[0]
+         ));
 
   // A decoder that fell behind is not waited for: the rest of the frames
   // are dropped and the target is reported as missed
