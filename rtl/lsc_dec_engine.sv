@@ -17,7 +17,6 @@ module lsc_dec_engine
   typedef enum logic [2:0] {
     StInit,
     StIdle,
-    StMeta,
     StGrow,
     StPeel,
     StClean,
@@ -35,6 +34,7 @@ module lsc_dec_engine
   logic           [MaxWindow-1:0]               bank_valid_of_q;
   logic           [MaxWindow-1:0][NumWords-1:0] erased_of_q;
   logic                                         overflow_q;
+  logic                                         meta_fill_q;
   logic                                         peel_phase;
 
   logic                                         grow_start;
@@ -87,13 +87,6 @@ module lsc_dec_engine
         StIdle: begin
           if (start_pending_q) begin
             start_pending_q <= 1'b0;
-            meta_offset_q <= '0;
-            state_q <= StMeta;
-          end
-        end
-        StMeta: begin
-          meta_offset_q <= meta_offset_q + 1'b1;
-          if (win_count_t'(meta_offset_q) + 1'b1 >= layers_q) begin
             state_q <= StGrow;
           end
         end
@@ -120,16 +113,32 @@ module lsc_dec_engine
     end
   end
 
-  // Layer metadata of the window
+  // Layer metadata of the window, one layer a cycle from the start of growth
+  // The load spends at least a cycle on each layer before the first fetch, so
+  // every layer's entry is in place before the fetch unit reads it.
   always_ff @(posedge clk) begin
-    if (state_q == StMeta) begin
+    if (!rst_n) begin
+      meta_fill_q <= 1'b0;
+    end else if (meta_fill_q) begin
+      meta_offset_q <= meta_offset_q + 1'b1;
+      if (win_count_t'(meta_offset_q) + 1'b1 >= layers_q) begin
+        meta_fill_q <= 1'b0;
+      end
+    end else if (state_q == StIdle && start_pending_q) begin
+      meta_offset_q <= '0;
+      meta_fill_q   <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_fill_q) begin
       bank_of_q[meta_offset_q] <= lrd_peel.meta.bank;
       bank_valid_of_q[meta_offset_q] <= lrd_peel.meta.bank_valid;
       erased_of_q[meta_offset_q] <= lrd_peel.meta.erased | {NumWords{lrd_peel.meta.lost}};
     end
   end
 
-  assign grow_start = state_q == StMeta && win_count_t'(meta_offset_q) + 1'b1 >= layers_q;
+  assign grow_start = state_q == StIdle && start_pending_q;
   assign peel_start = state_q == StGrow && grow_done && !grow_overflow;
   assign grow_clean = (state_q == StGrow && grow_done && grow_overflow) ||
       (state_q == StPeel && peel_done);

@@ -32,7 +32,6 @@ module lsc_dec_grow
     StLoadBits,
     StSnapStart,
     StSnapNext,
-    StSnapReturn,
     StWalkRead,
     StWalkVertex,
     StWalkGrow,
@@ -41,7 +40,6 @@ module lsc_dec_grow
     StWalkRequest,
     StWalkFetch,
     StEdge,
-    StFind,
     StFindWait,
     StBoundary,
     StJoin,
@@ -108,6 +106,8 @@ module lsc_dec_grow
   grown_t                          walk_grown_q;
   logic                            last_layer;
   logic                            root_found;
+  logic                            root_grows;
+  logic                            snap_last;
   cluster_entry_t                  merged;
   logic                            a_is_parent;
   logic                            mem_en;
@@ -189,6 +189,8 @@ module lsc_dec_grow
   end
 
   assign root_found = ctab.rdata.parent == find_addr_q;
+  assign root_grows = ctab.rdata.parity && !ctab.rdata.touches;
+  assign snap_last  = id_q + 1'b1 == clusters_q;
 
   // Merge two roots by rank
   always_comb begin
@@ -250,7 +252,7 @@ module lsc_dec_grow
               state_q <= StWalkRead;
             end else begin
               offset_q <= offset_q + 1'b1;
-              state_q  <= StLoadMeta;
+              words_q  <= rows.meta.defect_words;
             end
           end else begin
             word_q <= next_word;
@@ -298,16 +300,8 @@ module lsc_dec_grow
             action_q <= ActSnap;
             find_addr_q <= cluster_t'(id_q);
             find_second_q <= 1'b0;
-            state_q <= StFind;
+            state_q <= StFindWait;
           end
-        end
-        StSnapReturn: begin
-          grow_q[id_q[ClusterW-1:0]] <= entry_a_q.parity && !entry_a_q.touches;
-          if (entry_a_q.parity && !entry_a_q.touches) begin
-            any_grow_q <= 1'b1;
-          end
-          id_q <= id_q + 1'b1;
-          state_q <= StSnapNext;
         end
 
         // Walk the members, growing those of growing clusters
@@ -367,7 +361,7 @@ module lsc_dec_grow
             other_cluster_q <= next_cluster;
             find_addr_q <= fetch.state.cluster;
             find_second_q <= 1'b0;
-            state_q <= StFind;
+            state_q <= StFindWait;
             if (!next_to_vertex) begin
               action_q <= ActBoundary;
             end else if (next_member) begin
@@ -379,9 +373,6 @@ module lsc_dec_grow
         end
 
         // Follow parent pointers to the root
-        StFind: begin
-          state_q <= StFindWait;
-        end
         StFindWait: begin
           if (!root_found) begin
             find_addr_q <= ctab.rdata.parent;
@@ -389,17 +380,25 @@ module lsc_dec_grow
             root_b_q  <= find_addr_q;
             entry_b_q <= ctab.rdata;
             state_q   <= StUnion;
+          end else if (action_q == ActSnap) begin
+            grow_q[id_q[ClusterW-1:0]] <= root_grows;
+            if (root_grows) begin
+              any_grow_q <= 1'b1;
+            end
+            id_q <= id_q + 1'b1;
+            find_addr_q <= cluster_t'(id_q + 1'b1);
+            if (snap_last) begin
+              state_q <= StSnapNext;
+            end
           end else begin
             root_a_q  <= find_addr_q;
             entry_a_q <= ctab.rdata;
             case (action_q)
-              ActSnap: state_q <= StSnapReturn;
               ActBoundary: state_q <= StBoundary;
               ActJoin: state_q <= StJoin;
               default: begin
-                find_addr_q <= other_cluster_q;
+                find_addr_q   <= other_cluster_q;
                 find_second_q <= 1'b1;
-                state_q <= StFind;
               end
             endcase
           end
@@ -468,7 +467,9 @@ module lsc_dec_grow
   assign clusters = clusters_q;
 
   // Layer store reads
-  assign rows.meta_layer = base + layer_t'(offset_q);
+  // Look one layer ahead while the current one has no defect word left
+  assign rows.meta_layer = base + layer_t'(offset_q) +
+      layer_t'(state_q == StLoadWord && words_q == '0);
   assign rows.rd_en = state_q == StLoadWord && words_q != '0;
   assign rows.rd_layer = base + layer_t'(offset_q);
   assign rows.rd_word = next_word;
@@ -590,12 +591,28 @@ module lsc_dec_grow
             bnd_edge: '0
         };
       end
-      StFind: begin
-        ctab.en = 1'b1;
+      StSnapNext: begin
+        ctab.en   = id_q != clusters_q;
+        ctab.addr = cluster_t'(id_q);
+      end
+      StEdge: begin
+        ctab.en   = pending != '0;
+        ctab.addr = fetch.state.cluster;
       end
       StFindWait: begin
-        ctab.en   = !root_found;
-        ctab.addr = ctab.rdata.parent;
+        ctab.en = 1'b0;
+        if (!root_found) begin
+          ctab.en   = 1'b1;
+          ctab.addr = ctab.rdata.parent;
+        end else if (find_second_q) begin
+          ctab.en = 1'b0;
+        end else if (action_q == ActSnap) begin
+          ctab.en   = !snap_last;
+          ctab.addr = cluster_t'(id_q + 1'b1);
+        end else if (action_q == ActUnion) begin
+          ctab.en   = 1'b1;
+          ctab.addr = other_cluster_q;
+        end
       end
       StBoundary: begin
         ctab.en = 1'b1;

@@ -28,6 +28,7 @@ module lsc_dec_engine_checker
     input logic        [ 1:0] gvert_clients,
     input logic               fetch_req,
     input logic               fetch_done,
+    input logic               meta_fill,
     input peel_state_e        peel_state,
     input logic               peel_parity,
     input logic               peel_has_edge
@@ -123,6 +124,9 @@ module lsc_dec_engine_checker
   assert property (@(posedge clk) disable iff (!rst_n) fetch_req |-> !fetch_busy)
   else $error("dec engine: fetch requested while one is in flight");
 
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_req |-> !meta_fill)
+  else $error("dec engine: fetch before the layer metadata of the window is in place");
+
   // Peeling leaves an even root off the boundary
   assert property (@(posedge clk) disable iff (!rst_n)
       peel_state == PeelRevParity && !peel_has_edge |-> !peel_parity)
@@ -177,6 +181,7 @@ bind lsc_dec_engine lsc_dec_engine_checker u_checker (
     .gvert_clients({gvert_fetch.rd_en, gvert_peel.rd_en}),
     .fetch_req(fetch.req),
     .fetch_done(fetch.done),
+    .meta_fill(meta_fill_q),
     .peel_state(u_peel.state_q),
     .peel_parity(u_peel.node_parity),
     .peel_has_edge(u_peel.node_q.has_edge)
