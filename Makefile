@@ -353,7 +353,13 @@ clean:
 
 # Mutation runs
 
+ifeq ($(BLOCK),dec)
+MUTANT_TABLE := dv/mutants/dec_mutants.tsv
+MUTANT_UNITS := dv/mutants/dec_enabled_units
+else
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_UNITS := dv/mutants/enabled_units
+endif
 MUTANT_TIMEOUT ?= 600
 MUTANT_IDS ?=
 # Each copy runs in its own folder, so the relative compile cache of sim_run
@@ -365,7 +371,7 @@ MUTANT_RUN = $(call sim_run,{seed}) +test={test} +seed={seed}
 # Set MUTANT_IDS to a comma-separated list of ids to run only those rows.
 block-mutants:
 	@$(call need,$(SIM_TOOL) python3)
-	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled dv/mutants/enabled_units \
+	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled $(MUTANT_UNITS) \
 		--tests $(TEST_LIST) --build $(BUILD)/mutants --jobs $(JOBS) \
 		--timeout $(MUTANT_TIMEOUT) --check '$(sim_check)' --run '$(MUTANT_RUN)' \
 		--error-pattern '$(SIM_ERROR_PATTERN)' --compile-error-pattern '$(SIM_COMPILE_ERROR_PATTERN)' \
