@@ -562,8 +562,8 @@ module lsc_dec_engine_tb;
   always @(posedge clk) begin
     if (rst_n && u_dut.state_q != 0 && u_dut.state_q != 1) begin
       eng_cycles[u_dut.state_q]++;
-      if (u_dut.state_q == 3) grow_cycles[u_dut.u_grow.state_q]++;
-      if (u_dut.state_q == 4) peel_cycles[u_dut.u_peel.state_q]++;
+      if (u_dut.state_q == 2) grow_cycles[u_dut.u_grow.state_q]++;
+      if (u_dut.state_q == 3) peel_cycles[u_dut.u_peel.state_q]++;
     end
   end
   always @(posedge clk) begin
