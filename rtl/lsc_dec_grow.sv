@@ -115,6 +115,7 @@ module lsc_dec_grow
   member_t                         mem_addr;
   vertex_t                         mem_wdata;
   vertex_t                         mem_rdata;
+  logic                            unused_walk;
 
   // Lowest set bit of a word
   function automatic logic [BitW-1:0] lowest_bit(word_t bits);
@@ -158,7 +159,6 @@ module lsc_dec_grow
   assign defect_vertex = '{offset: offset_q, slot: {word_q, next_bit}};
   assign last_layer = win_count_t'(offset_q) + 1'b1 >= layers;
   assign walk_state = vstate.rdata[vram_lane(vertex_q)];
-  logic unused_walk;
   assign unused_walk = ^{walk_state.member, walk_state.reached, walk_state.parity};
 
   // Next full edge that needs closing, at most one boundary edge a visit

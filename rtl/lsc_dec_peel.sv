@@ -66,18 +66,20 @@ module lsc_dec_peel
   member_t                       ord_addr;
   order_entry_t                  ord_wdata;
   order_entry_t                  ord_rdata;
+  logic                          unused_root;
+  logic                          unused_entry;
 
   assign root_entry = ctab.rdata;
-  logic unused_root;
   assign unused_root = ^{root_entry.rank, root_entry.parity, root_entry.bnd_valid};
-  logic unused_entry;
   assign unused_entry = ^{own_entry_q.bnd, own_entry_q.fresh, own_entry_q.valid};
+
   // Skip a cluster that lies above the committed layers, since even its lowest
   // time edge down ends at offset commit_layers or higher.
   assign peel_root = root_entry.parent == cluster_t'(id_q) &&
       win_count_t'(root_entry.min_member.offset) <= commit_layers;
 
   assign start_vertex = root_entry.touches ? root_entry.bnd_member : root_entry.min_member;
+
   // Lowest full edge of the vertex to a member not yet reached
   always_comb begin
     for (int e = 0; e < NumEdges; e++) begin
