@@ -103,6 +103,7 @@ module lsc_dec_grow
   logic                            zero_weight_near;
   cluster_t                        walk_cluster_q;
   logic                            walk_in_step_q;
+  logic                            near_q;
   grown_t                          walk_grown_q;
   logic                            last_layer;
   logic                            root_found;
@@ -314,18 +315,19 @@ module lsc_dec_grow
         end
         StWalkVertex: begin
           vertex_q <= mem_rdata;
-          if (pos_q >= walk_end_q && !zero_weight_near) begin
-            pos_q   <= pos_q + 1'b1;
-            state_q <= StWalkRead;
-          end else begin
-            state_q <= StWalkGrow;
-          end
+          near_q <= zero_weight_near;
+          walk_in_step_q <= pos_q < walk_end_q;
+          state_q <= StWalkGrow;
         end
         StWalkGrow: begin
           walk_cluster_q <= walk_state.cluster;
-          walk_grown_q <= walk_state.grown;
-          walk_in_step_q <= pos_q < walk_end_q;
-          state_q <= StWalkLookup;
+          walk_grown_q   <= walk_state.grown;
+          if (!walk_in_step_q && !near_q) begin
+            pos_q   <= pos_q + 1'b1;
+            state_q <= StWalkRead;
+          end else begin
+            state_q <= StWalkLookup;
+          end
         end
         StWalkLookup: begin
           walk_grows_q <= walk_in_step_q && grow_q[walk_cluster_q];
