@@ -511,3 +511,32 @@ endtask
               begin
   check_header();
 end)
+
+// An APB write and read in the first cycle after reset ends, with pprot set
+`LSC_DEC_TEST("regs_first_cycle",
+              begin
+  logic [31:0] data;
+  apb.pprot = 3'($urandom_range(7));
+  for (int hold = 1; hold <= 3; hold++) begin
+    set_ctrl(9, 3);
+    note($sformatf("reset for %0d cycles, CTRL written in the first cycle after it", hold));
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    repeat (hold - 1) @(negedge clk);
+    #1;
+    fork
+      reg_write(RegCtrl, 32'h0000_0207);
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    reg_check(RegCtrl, 32'h0000_0207);
+    reset_dut(hold);
+    #1;
+    reg_read(RegCtrl, data);
+    if (data !== 32'h0000_0404) fail($sformatf("CTRL reads %08h in the first cycle after reset", data));
+  end
+  check_reset_values();
+end)

@@ -201,12 +201,23 @@ end)
   finish_run();
 end)
 
+// Wait up to a round for STATUS to show a window running
+task automatic wait_window_running();
+  logic [31:0] status;
+  for (int tries = 0; tries < 20; tries++) begin
+    reg_read(RegStatus, status);
+    if (status[8]) return;
+  end
+  note("no window was running in the round before the reset");
+endtask
+
 // Reset of the decoder alone under traffic, with an access on every port in
 // the first cycle after reset
 task automatic reset_under_traffic(int reset_slot, int hold_cycles);
   logic [31:0] data;
   stream_plan(0, reset_slot);
-  note("event frame in progress, resetting the decoder");
+  wait_window_running();
+  note("window running and an event frame in progress, resetting the decoder");
   put_event_frame(plan[reset_slot].frame, EventFrameBeats, EventFrameBeats - 1);
   put_mask_frame(plan[reset_slot+1].mask);
   wait_cycles(6);
