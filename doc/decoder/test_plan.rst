@@ -42,7 +42,10 @@ module ``lsc_dec_tb`` and the plusargs ``+test=NAME`` and ``+seed=N``. Each
 test prints its progress with the cycle number and ends with ``PASS NAME`` or
 ``FAIL NAME``. A cycle watchdog ends a hung test with ``FAIL`` and prints the
 state of the streams. ``keeps_up`` takes ``+rounds=N`` to run fewer rounds
-while you debug.
+while you debug. ``+verbose`` makes the model print every window's defects and
+corrections, and a build with ``+define+LSC_DEC_TRACE`` prints the design's
+window starts and correction edges beside them. The trace reaches into the
+design's unit interfaces, so the default build leaves it out.
 
 Checks in every test
 ====================
@@ -110,6 +113,10 @@ Tests
        after a change, and a cause raised one edge before, at and after the
        access edge of its clearing write
      - Interrupts
+   * - ``regs_first_cycle``
+     - A ``CTRL`` write and a read in the first cycle after resets of 1, 2 and
+       3 cycles, with ``pprot`` set
+     - Reset, Registers
    * - ``graph_write_swap``
      - A second bank written under traffic and swapped in at a named round,
        ``STATUS`` before and after, decoding with the bank each layer
@@ -191,8 +198,8 @@ Tests
        ``ev_tready`` falls, with the mask stream running on
      - Flow control
    * - ``reset_under_traffic``, ``reset_one_cycle``
-     - A reset of the decoder alone during an event frame, with a window
-       running, then a register read, a mask beat, an event header and both
+     - A reset of the decoder alone during an event frame, once ``STATUS``
+       shows a window running, then a register read, a mask beat, an event header and both
        ready lines in the first cycle after it, and the graph written again
        under traffic
      - Reset
