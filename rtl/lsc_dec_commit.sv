@@ -35,7 +35,8 @@ module lsc_dec_commit
     StDrain,
     StRecords,
     StFrame,
-    StRelease
+    StRelease,
+    StSettle
   } state_e;
 
   // Operation of one committed layer and context
@@ -123,16 +124,42 @@ module lsc_dec_commit
 
   assign window_size = cfg.commit_layers + cfg.buffer_layers;
 
+  // Register the search, so that the ring rotation and the priority encoder
+  // end at flops. The registered view is one cycle old, so the sequencer
+  // waits a cycle after each release before it decides again.
+  logic last_found_q;
+  layer_count_t last_position_q;
+  layer_count_t count_q;
+  win_count_t window_size_q;
+  win_count_t commit_size_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_found_q <= 1'b0;
+      last_position_q <= '0;
+      count_q <= '0;
+      window_size_q <= '0;
+      commit_size_q <= '0;
+    end else begin
+      last_found_q <= last_found;
+      last_position_q <= last_position;
+      count_q <= lrd.count;
+      window_size_q <= window_size;
+      commit_size_q <= cfg.commit_layers;
+    end
+  end
+
   // Decide the next window
   logic start_final;
   logic start_normal;
   win_count_t start_layers;
   win_count_t start_commit;
 
-  assign start_final  = last_found && (last_position + 1'b1 < layer_count_t'(window_size));
-  assign start_normal = !start_final && (lrd.count >= layer_count_t'(window_size));
-  assign start_layers = start_final ? win_count_t'(last_position + 1'b1) : window_size;
-  assign start_commit = start_final ? win_count_t'(last_position + 1'b1) : cfg.commit_layers;
+  assign start_final = last_found_q && (last_position_q + 1'b1 < layer_count_t'(window_size_q));
+  assign start_normal = !start_final && (count_q >= layer_count_t'(window_size_q))
+      && (window_size_q != '0);
+  assign start_layers = start_final ? win_count_t'(last_position_q + 1'b1) : window_size_q;
+  assign start_commit = start_final ? win_count_t'(last_position_q + 1'b1) : commit_size_q;
 
   // Read the operations of the layer being prepared
   layer_t prep_layer;
@@ -175,7 +202,8 @@ module lsc_dec_commit
           state_d = StRelease;
         end
       end
-      StRelease: state_d = StIdle;
+      StRelease: state_d = StSettle;
+      StSettle:  state_d = StIdle;
       default:   state_d = StIdle;
     endcase
   end
@@ -372,7 +400,7 @@ module lsc_dec_commit
   assign events.overflow = frm_push && overflow_q;
   assign events.no_seam = rec_push && !rec_full && rec_op.seam == '0;
   assign events.window_busy = state_q != StIdle;
-  assign events.flush_pending = last_found;
+  assign events.flush_pending = last_found_q;
 
   // Output queues
   lsc_dec_fifo #(
