@@ -425,6 +425,7 @@ module lsc_dec_engine_tb;
     cl_touches.delete();
     expect_overflow = 1'b0;
     defects = 0;
+    step_count = 0;
     for (int v = 0; v < layers * NumSlots; v++) cluster_of[v] = -1;
 
     // Every defect starts a cluster
