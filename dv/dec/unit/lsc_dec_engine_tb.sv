@@ -28,11 +28,11 @@ module lsc_dec_engine_tb;
   );
 
   // Layer store and graph models
-  layer_row_t                    rows          [StoreLayers][NumWords];
-  layer_meta_t                   metas         [StoreLayers];
-  graph_entry_t                  entries       [NumBanks][NumSlots];
-  logic        [NumNeighbors-1:0] edge_ok      [NumBanks][NumSlots];
-  int                            ready_percent;
+  layer_row_t                      rows          [StoreLayers] [NumWords];
+  layer_meta_t                     metas         [StoreLayers];
+  graph_entry_t                    entries       [   NumBanks] [NumSlots];
+  logic         [NumNeighbors-1:0] edge_ok       [   NumBanks] [NumSlots];
+  int                              ready_percent;
 
   always_ff @(posedge clk) begin
     if (lrd_grow.rd_en) lrd_grow.row <= rows[lrd_grow.rd_layer][lrd_grow.rd_word];
@@ -44,11 +44,11 @@ module lsc_dec_engine_tb;
     corr.ready <= $urandom_range(99) < ready_percent;
   end
 
-  assign lrd_grow.meta = metas[lrd_grow.meta_layer];
-  assign lrd_peel.meta = metas[lrd_peel.meta_layer];
-  assign lrd_grow.head = '0;
+  assign lrd_grow.meta  = metas[lrd_grow.meta_layer];
+  assign lrd_peel.meta  = metas[lrd_peel.meta_layer];
+  assign lrd_grow.head  = '0;
   assign lrd_grow.count = '0;
-  assign lrd_peel.head = '0;
+  assign lrd_peel.head  = '0;
   assign lrd_peel.count = '0;
 
   // Read port rule of the layer store
@@ -62,36 +62,44 @@ module lsc_dec_engine_tb;
   end
 
   // Window under test, as the reference model sees it
-  int   layers;
-  int   commit_layers;
-  int   base;
-  bit   det    [MaxWindow][NumSlots];
-  bit   msk    [MaxWindow][NumSlots];
-  bit   val    [MaxWindow][NumSlots];
-  bit   ers    [MaxWindow][NumWords];
-  bit   bank_of[MaxWindow];
-  bit   bvalid [MaxWindow];
-  logic [NumSlots-1:0] carry;
+  int                    layers;
+  int                    commit_layers;
+  int                    base;
+  bit                    det             [MaxWindow] [NumSlots];
+  bit                    msk             [MaxWindow] [NumSlots];
+  bit                    val             [MaxWindow] [NumSlots];
+  bit                    ers             [MaxWindow] [NumWords];
+  bit                    bank_of         [MaxWindow];
+  bit                    bvalid          [MaxWindow];
+  logic   [NumSlots-1:0] carry;
 
   // Beats seen and expected
-  logic [63:0] seen[$];
-  logic [63:0] expected[$];
-  bit          expect_overflow;
-  int          errors;
-  longint      total_cycles;
-  int          max_cycles;
-  int          carry_beats;
-  int          total_beats;
+  logic   [        63:0] seen            [        $];
+  logic   [        63:0] expected        [        $];
+  bit                    expect_overflow;
+  int                    errors;
+  longint                total_cycles;
+  int                    max_cycles;
+  int                    carry_beats;
+  int                    total_beats;
 
   always @(posedge clk) begin
     if (rst_n && corr.valid && corr.ready) begin
-      seen.push_back(pack_beat(corr.layer, corr.seam_a_valid, corr.seam_a, corr.seam_b_valid,
-                               corr.seam_b, corr.label, corr.carry_valid, corr.carry_slot));
+      seen.push_back(pack_beat(
+                     corr.layer,
+                     corr.seam_a_valid,
+                     corr.seam_a,
+                     corr.seam_b_valid,
+                     corr.seam_b,
+                     corr.label,
+                     corr.carry_valid,
+                     corr.carry_slot
+                     ));
     end
   end
 
   function automatic logic [63:0] pack_beat(int layer, bit sav, int sa, bit sbv, int sb,
-                                             label_t label, bit cv, int cs);
+                                            label_t label, bit cv, int cs);
     logic [63:0] b;
     b = '0;
     b[5:0] = layer[5:0];
@@ -121,7 +129,8 @@ module lsc_dec_engine_tb;
       for (int bank = 0; bank < NumBanks; bank++) begin
         entries[bank][s].valid = valid;
         entries[bank][s].fresh = 1'b0;
-        entries[bank][s].bnd = with_boundary && (x == 0 || x == GridSide - 1 || $urandom_range(99) < 3);
+        entries[bank][s].bnd = with_boundary &&
+            (x == 0 || x == GridSide - 1 || $urandom_range(99) < 3);
         entries[bank][s].seam = $urandom_range(99) < 30 ? seam_t'($urandom_range(3)) : '0;
         entries[bank][s].bnd_label = $urandom_range(1) ? label_t'({1'b1, 4'($urandom)}) : '0;
       end
@@ -150,11 +159,11 @@ module lsc_dec_engine_tb;
           end else if ($urandom_range(99) < 20) begin
             // Listing of the slot itself or of an earlier neighbor again
             entries[bank][s].neighbor[i].present = 1'b1;
-            entries[bank][s].neighbor[i].slot =
-                i > 0 && $urandom_range(1) ? entries[bank][s].neighbor[0].slot : slot_t'(s);
+            entries[bank][s].neighbor[i].slot = i > 0 && $urandom_range(1) ?
+                entries[bank][s].neighbor[0].slot : slot_t'(s);
           end
-          entries[bank][s].neighbor[i].label =
-              $urandom_range(99) < 30 ? label_t'({1'b1, 4'($urandom)}) : '0;
+          entries[bank][s].neighbor[i].label = $urandom_range(99) < 30 ?
+              label_t'({1'b1, 4'($urandom)}) : '0;
         end
       end
     end
@@ -212,12 +221,12 @@ module lsc_dec_engine_tb;
       for (int k = 0; k < NumWords; k++) begin
         ers[o][k] = lost || $urandom_range(99) < erase_percent;
       end
-      metas[(base + o) % StoreLayers] = '0;
-      metas[(base + o) % StoreLayers].lost = lost;
-      metas[(base + o) % StoreLayers].bank = bank;
-      metas[(base + o) % StoreLayers].bank_valid = bvalid[o];
+      metas[(base+o)%StoreLayers] = '0;
+      metas[(base+o)%StoreLayers].lost = lost;
+      metas[(base+o)%StoreLayers].bank = bank;
+      metas[(base+o)%StoreLayers].bank_valid = bvalid[o];
       for (int k = 0; k < NumWords; k++) begin
-        metas[(base + o) % StoreLayers].erased[k] = ers[o][k] && !lost;
+        metas[(base+o)%StoreLayers].erased[k] = ers[o][k] && !lost;
       end
     end
     // Errors flip the detectors at their ends
@@ -270,12 +279,12 @@ module lsc_dec_engine_tb;
     longint key;
   } ref_edge_t;
 
-  int     cluster_of [MaxWindow*NumSlots];
-  int     growth     [longint];
-  int     members    [int][$];
-  bit     cl_parity  [int];
-  bit     cl_touches [int];
-  int     step_count;
+  int cluster_of [MaxWindow*NumSlots];
+  int growth     [longint];
+  int members    [int]                [$];
+  bit cl_parity  [int];
+  bit cl_touches [int];
+  int step_count;
 
   function automatic int vid(int o, int s);
     return o * NumSlots + s;
@@ -393,9 +402,9 @@ module lsc_dec_engine_tb;
     label = '0;
     cv = 1'b0;
     if (e < NumNeighbors) begin
-      n = entries[bank_of[o]][s].neighbor[e].slot;
+      n   = entries[bank_of[o]][s].neighbor[e].slot;
       sbv = 1'b1;
-      sb = entries[bank_of[o]][n].seam;
+      sb  = entries[bank_of[o]][n].seam;
       if (s < n) begin
         label = entries[bank_of[o]][s].neighbor[e].label;
       end else begin
@@ -412,8 +421,8 @@ module lsc_dec_engine_tb;
       if (e == 4 && o == commit_layers) cv = 1'b1;
       if (e == 5 && o + 1 == commit_layers && to_vertex) cv = 1'b1;
     end
-    expected.push_back(pack_beat(lower, bvalid[lower], entries[bank_of[lower]][s].seam, sbv, sb,
-                                 label, cv, s));
+    expected.push_back(
+        pack_beat(lower, bvalid[lower], entries[bank_of[lower]][s].seam, sbv, sb, label, cv, s));
   endfunction
 
   task automatic ref_decode();
@@ -436,7 +445,7 @@ module lsc_dec_engine_tb;
           v = vid(o, s);
           cluster_of[v] = v;
           members[v].push_back(v);
-          cl_parity[v] = 1'b1;
+          cl_parity[v]  = 1'b1;
           cl_touches[v] = 1'b0;
           defects++;
         end
@@ -452,7 +461,7 @@ module lsc_dec_engine_tb;
     step_count = 0;
     forever begin
       bit grows[int];
-      int inc[longint];
+      int inc  [longint];
       bit any;
       if (ref_member_total() > MaxMembers) begin
         expect_overflow = 1'b1;
@@ -514,7 +523,7 @@ module lsc_dec_engine_tb;
         foreach (members[c][k]) if (members[c][k] < root) root = members[c][k];
       end
       queue.push_back(root);
-      reached[root] = 1'b1;
+      reached[root]  = 1'b1;
       parent_v[root] = -1;
       parent_e[root] = root_edge;
       while (queue.size() > 0) begin
@@ -526,7 +535,7 @@ module lsc_dec_engine_tb;
           r = ref_edge(v, e);
           if (ref_full(r) && r.other >= 0 && !reached.exists(r.other)) begin
             if (cluster_of[r.other] != c) $error("reference: full edge leaves a cluster");
-            reached[r.other] = 1'b1;
+            reached[r.other]  = 1'b1;
             parent_v[r.other] = v;
             parent_e[r.other] = e;
             queue.push_back(r.other);
@@ -557,7 +566,7 @@ module lsc_dec_engine_tb;
   endtask
 
   int debug = 0;
-  int eng_cycles[8];
+  int eng_cycles [ 8];
   int grow_cycles[32];
   int peel_cycles[16];
   always @(posedge clk) begin
@@ -570,8 +579,8 @@ module lsc_dec_engine_tb;
   always @(posedge clk) begin
     if (debug > 0 && rst_n) begin
       $display("%t eng %0d grow %0d peel %0d fetch %0d ps %b pd %b", $time, u_dut.state_q,
-               u_dut.u_grow.state_q, u_dut.u_peel.state_q, u_dut.u_fetch.state_q,
-               u_dut.peel_start, u_dut.peel_done);
+               u_dut.u_grow.state_q, u_dut.u_peel.state_q, u_dut.u_fetch.state_q, u_dut.peel_start,
+               u_dut.peel_done);
       debug--;
     end
   end
@@ -669,8 +678,10 @@ module lsc_dec_engine_tb;
 
     if ($test$plusargs("profile")) begin
       foreach (eng_cycles[k]) $display("engine state %0d: %0d", k, eng_cycles[k]);
-      foreach (grow_cycles[k]) if (grow_cycles[k] > 0) $display("grow state %0d: %0d", k, grow_cycles[k]);
-      foreach (peel_cycles[k]) if (peel_cycles[k] > 0) $display("peel state %0d: %0d", k, peel_cycles[k]);
+      foreach (grow_cycles[k])
+      if (grow_cycles[k] > 0) $display("grow state %0d: %0d", k, grow_cycles[k]);
+      foreach (peel_cycles[k])
+      if (peel_cycles[k] > 0) $display("peel state %0d: %0d", k, peel_cycles[k]);
     end
     // One defect far from any boundary
     build_graph(1'b0);
@@ -678,8 +689,8 @@ module lsc_dec_engine_tb;
       build_window(t == 0 ? 8 : 32, t == 0 ? 4 : 16, 0, 0, 0, 0);
       for (int o = 0; o < layers; o++) begin
         for (int k = 0; k < NumWords; k++) ers[o][k] = 1'b0;
-        metas[(base + o) % StoreLayers].erased = '0;
-        metas[(base + o) % StoreLayers].lost = 1'b0;
+        metas[(base+o)%StoreLayers].erased = '0;
+        metas[(base+o)%StoreLayers].lost   = 1'b0;
       end
       for (int o = 0; o < layers; o++) begin
         int r;
