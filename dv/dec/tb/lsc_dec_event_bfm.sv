@@ -14,11 +14,10 @@ module lsc_dec_event_bfm (
     int          gap;
   } beat_t;
 
-  beat_t  pending        [$];
+  beat_t  pending     [$];
   int     gap_percent;
   bit     presented;
   longint beats_sent;
-  longint stalled_cycles;
 
   initial begin
     ev_tvalid = 1'b0;
@@ -79,7 +78,7 @@ module lsc_dec_event_bfm (
       void'(pending.pop_front());
       presented = 1'b0;
       beats_sent++;
-    end else if (presented) stalled_cycles++;
+    end
   end
 
   // Drop the beat on the bus, for a reset of the testbench side

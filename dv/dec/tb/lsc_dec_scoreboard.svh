@@ -20,13 +20,6 @@ int record_mismatches;
 int frame_mismatches;
 int records_dropped_by_reset;
 int frames_dropped_by_reset;
-bit scoreboard_off;
-
-// Latency of each compared record, from the cycle that the test hands in
-longint record_deadline[$];
-longint worst_record_slack;
-int late_records;
-bit latency_checked;
 
 // Target figures measured by the test, printed at the end
 string target_lines[$];
@@ -62,12 +55,6 @@ task automatic scoreboard_compare();
                wanted
            )
            ));
-    end
-    if (latency_checked && record_deadline.size() > 0) begin
-      longint deadline;
-      deadline = record_deadline.pop_front();
-      if (deadline - when < worst_record_slack) worst_record_slack = deadline - when;
-      if (when > deadline) late_records++;
     end
   end
   while (taken_frames.size() > 0 && expected_frames.size() > 0) begin
@@ -113,7 +100,7 @@ always @(negedge clk) begin
     taken_frames.push_back(data);
     taken_frame_cycles.push_back(when);
   end
-  if (!scoreboard_off) scoreboard_compare();
+  scoreboard_compare();
 end
 
 // A reset drops every prediction that the decoder had not sent
@@ -133,7 +120,6 @@ task automatic scoreboard_reset();
   taken_record_cycles.delete();
   taken_frames.delete();
   taken_frame_cycles.delete();
-  record_deadline.delete();
 endtask
 
 // Wait until every predicted beat has been taken, for as long as the decoder

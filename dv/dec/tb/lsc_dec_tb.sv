@@ -134,7 +134,6 @@ module lsc_dec_tb;
   int seed;
   longint max_cycles;
   int tb_errors;
-  int notes;
   bit finishing;
 
   task automatic fail(input string message);
@@ -199,6 +198,7 @@ module lsc_dec_tb;
     errors = tb_errors + rec_sink.protocol_errors + frm_sink.protocol_errors;
     $display("%s: %0d cycles, %0d records and %0d frame beats taken, %0d testbench errors",
              test_name, cycle, rec_sink.taken, frm_sink.taken, errors);
+    report_streams();
     if (errors == 0 && simulator_errors() == 0) $display("PASS %s", test_name);
     else $display("FAIL %s", test_name);
     $finish;
@@ -246,6 +246,7 @@ module lsc_dec_tb;
   `include "stream_tests.svh"
   `include "review_tests.svh"
   `include "target_tests.svh"
+  `include "closure_tests.svh"
 
   initial begin
 `ifdef VERILATOR

@@ -110,6 +110,12 @@ always @(posedge clk) begin
   end
 end
 
+task automatic report_streams();
+  $display(
+      "%s: %0d mask and %0d event beats sent, at most %0d wait states, GRAPH_DATA reads in at most %0d access cycles",
+      test_name, mask_bfm.beats_sent, event_bfm.beats_sent, apb_worst_wait, apb_worst_graph_wait);
+endtask
+
 // Register access
 
 task automatic reg_write_status(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
