@@ -1,0 +1,85 @@
+// Closure tests for mutants and coverage
+
+// Drive random data on the event and mask inputs in every cycle without a
+// transfer, which the decoder must ignore
+bit idle_junk;
+
+initial begin
+  forever begin
+    @(negedge clk);
+    #1;
+    if (idle_junk && event_bfm.ev_tvalid !== 1'b1) begin
+      event_bfm.ev_tdata = {$urandom, $urandom};
+      event_bfm.ev_tlast = 1'($urandom);
+    end
+    if (idle_junk && mask_bfm.mask_valid !== 1'b1) begin
+      mask_bfm.mask_data = {$urandom, $urandom};
+      mask_bfm.mask_last = 1'($urandom);
+    end
+  end
+end
+
+// Send the plan as stream_plan does, and write CTRL.FLUSH while the event
+// frame of each round listed in flush_rounds is still coming in
+task automatic stream_plan_flush_in_frame(int flush_rounds[$]);
+  for (int slot = 0; slot <= plan.size(); slot++) begin
+    longint slot_start;
+    slot_start = cycle;
+    if (slot < plan.size() && plan[slot].send_mask) put_mask_frame(plan[slot].mask);
+    if (slot > 0 && plan[slot-1].send_event) begin
+      plan_event_cycle.push_back(cycle);
+      put_event_frame(plan[slot-1].frame, plan[slot-1].event_beats, plan[slot-1].event_last);
+      foreach (flush_rounds[index])
+      if (flush_rounds[index] == slot - 1) begin
+        wait_cycles(3);
+        note($sformatf("CTRL.FLUSH while event frame %0d is coming in, %0d beats left", slot - 1,
+                       event_bfm.queued()));
+        if (event_bfm.queued() == 0) fail("the event frame ended before the flush was written");
+        reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
+      end
+    end
+    while (cycle < slot_start + longint'(round_cycles)) @(posedge clk);
+  end
+  event_bfm.wait_idle();
+  mask_bfm.wait_idle();
+endtask
+
+`LSC_DEC_TEST("closure_flush_in_frame",
+              begin
+  int flush_rounds[$];
+  flush_rounds = '{9, 10, 23, 37};
+  event_bfm.set_gap(30);
+  stream_setup(3, 3, 56);
+  stream_plan_flush_in_frame(flush_rounds);
+  finish_run();
+end)
+
+`LSC_DEC_TEST("closure_idle_inputs",
+              begin
+  idle_junk = 1'b1;
+  event_bfm.set_gap(20);
+  stream_setup(4, 4, 64);
+  plan[12].send_mask = 1'b0;
+  plan[30].flush_after = 1'b1;
+  stream_finish();
+  compare_truth(0);
+end)
+
+// Small tiles at high noise with erased words and lost rounds, so that many
+// clusters merge, touch the boundary and grow for several steps
+`LSC_DEC_TEST("closure_noise",
+              begin
+  int distances[$];
+  int commit;
+  int buffer;
+  max_cycles = 3_000_000;
+  distances = '{3, 5, 7};
+  commit = 1 + $urandom_range(5);
+  buffer = $urandom_range(5);
+  for (int round = 'h104; round < 'h100 + 90; round += 7)
+    injections.push_back('{round: round, kind: 2, index: $urandom_range(1)});
+  injections.push_back('{round: 'h100 + 41, kind: 3, index: 0});
+  rec_sink.set_backpressure(20);
+  frm_sink.set_backpressure(20);
+  memory_run(distances, commit, buffer, 96, 0, 0.01, 0);
+end)
