@@ -85,7 +85,15 @@ include tools/tools.mk
 # its tests take to run.
 VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_BIN := $(VERILATOR_DIR)/obj/V$(TB_TOP)
+# Each block's coverage exclusions, and its instances in the testbench whose
+# cover points count together
+ifeq ($(BLOCK),dec)
+COVERAGE_EXCLUSIONS := scripts/coverage/dec_exclusions.vlt
+COVERAGE_SCOPES := lsc_dec_tb.dut
+else
 COVERAGE_EXCLUSIONS := scripts/coverage/exclusions.vlt
+COVERAGE_SCOPES := tb.dut_a tb.dut_b
+endif
 VERILATOR_FLAGS := --binary --assert --timing --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -j $(JOBS) \
 	--coverage-line --coverage-user $(COVERAGE_EXCLUSIONS) --output-groups 0 \
@@ -402,7 +410,7 @@ block-coverage: test-inputs
 	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) verilator-runs || status=$$?; \
 	$(MAKE) SIMULATORS=verilator coverage-summary || status=1; \
 	scripts/coverage/report $(VERILATOR_DIR)/runs $(COVERAGE_BUILD)/merged.dat \
-		$(COVERAGE_TARGET) $(COVERAGE_EXCLUSIONS) || status=1; \
+		$(COVERAGE_TARGET) $(COVERAGE_EXCLUSIONS) '$(COVERAGE_SCOPES)' || status=1; \
 	exit $$status
 
 verilator-runs: $(VERILATOR_RESULTS)

@@ -83,3 +83,23 @@ end)
   frm_sink.set_backpressure(20);
   memory_run(distances, commit, buffer, 96, 0, 0.01, 0);
 end)
+
+`ifdef VERILATOR
+// Write a second coverage file in which every instance and generate index
+// keeps its own count, for the cover points. Guard the C++, because builds
+// without coverage lack the counter class.
+string coverage_instances_file;
+
+final begin
+  if ($value$plusargs("coverage_instances=%s", coverage_instances_file))
+    $c(
+        "\n#if VM_COVERAGE\n",
+        "{ VerilatedCovContext* const coverage = Verilated::threadContextp()->coveragep();",
+        " coverage->forcePerInstance(true); coverage->write(",
+        coverage_instances_file,
+        ");",
+        " coverage->forcePerInstance(false); }",
+        "\n#endif\n"
+    );
+end
+`endif
