@@ -158,6 +158,7 @@ module lsc_dec_regs
   op_entry_t                          op_table_q       [     NumOps];
   count_t                             counter_q        [NumCounters];
   logic                               counter_inc      [NumCounters];
+  logic            [ NumCounters-1:0] count_event_q;
   count_t                             max_decode_q;
   logic            [   NumCauses-1:0] causes;
 
@@ -455,17 +456,30 @@ module lsc_dec_regs
   end
 
   // Count events
+  // Take each event into a flop first and count it a cycle later, which keeps
+  // the other units' event logic off the counters' adders. A counter still
+  // holds the event by the edge at which irq rises for it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_event_q <= '0;
+    end else begin
+      count_event_q[CntLayers] <= events.layer_stored;
+      count_event_q[CntWindows] <= events.window_done;
+      count_event_q[CntMaskDrop] <= events.mask_drop;
+      count_event_q[CntNoMask] <= events.no_mask;
+      count_event_q[CntMalformed] <= events.malformed;
+      count_event_q[CntFlush] <= events.flush;
+      count_event_q[CntOverflow] <= events.overflow;
+      count_event_q[CntGraphRefused] <= refused;
+      count_event_q[CntNoSeam] <= events.no_seam;
+      count_event_q[CntAsym] <= gwr.asym;
+    end
+  end
+
   always_comb begin
-    counter_inc[CntLayers] = events.layer_stored;
-    counter_inc[CntWindows] = events.window_done;
-    counter_inc[CntMaskDrop] = events.mask_drop;
-    counter_inc[CntNoMask] = events.no_mask;
-    counter_inc[CntMalformed] = events.malformed;
-    counter_inc[CntFlush] = events.flush;
-    counter_inc[CntOverflow] = events.overflow;
-    counter_inc[CntGraphRefused] = refused;
-    counter_inc[CntNoSeam] = events.no_seam;
-    counter_inc[CntAsym] = gwr.asym;
+    for (int c = 0; c < NumCounters; c++) begin
+      counter_inc[c] = count_event_q[c];
+    end
   end
 
   always_ff @(posedge clk) begin
