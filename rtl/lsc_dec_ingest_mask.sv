@@ -157,10 +157,13 @@ module lsc_dec_ingest_mask
     end
   end
 
+  // Load a new row from kept_q alone, which keeps the event header's round
+  // off these flops. A bit of a slot released in the same cycle is never read
+  // while that slot is free, and is cleared when the slot is kept again.
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < Slots; slot++) begin
       if (keep_now[slot]) begin
-        older_q[slot] <= kept_q & ~release_hit;
+        older_q[slot] <= kept_q;
       end else begin
         older_q[slot] <= older_q[slot] & ~keep_now;
       end
