@@ -67,6 +67,7 @@ module lsc_dec_graph
 
   // Swap check
   logic                                            check_bank;
+  logic                                            check_rd_want;
   logic                                            check_rd_en;
   pair_t                                           check_rd_pair;
   neighbor_t     [PairSlots-1:0][NumNeighbors-1:0] check_rd_neighbor;
@@ -189,6 +190,7 @@ module lsc_dec_graph
       .bank       (check_bank),
       .valid      (check_valid),
       .port_free  (check_port_free),
+      .rd_want    (check_rd_want),
       .rd_en      (check_rd_en),
       .rd_pair    (check_rd_pair),
       .rd_neighbor(check_rd_neighbor),
@@ -240,11 +242,13 @@ module lsc_dec_graph
     logic host_write;
     logic check_write;
     logic vert_read;
+    logic check_want;
     logic check_read;
 
     assign host_write  = host_valid_q && host_bank_q == 1'(b);
     assign check_write = check_wr_en && check_bank == 1'(b);
     assign vert_read   = gvert.rd_en && gvert.rd_bank == 1'(b);
+    assign check_want  = check_rd_want && check_bank == 1'(b);
     assign check_read  = check_rd_en && check_bank == 1'(b);
 
     always_comb begin
@@ -263,8 +267,11 @@ module lsc_dec_graph
         ram_wr_mask[b][host_slot_q[0]] = entry_mask;
       end
 
-      ram_rd_en[b]   = rst_n && (vert_read || check_read);
-      ram_rd_addr[b] = vert_read ? gvert.rd_slot[SlotW-1:1] : check_rd_pair;
+      // The check reads this bank whenever it wants to and the engine does
+      // not, so its wish alone can enable the read. This keeps the port test
+      // off the path to the write port.
+      ram_rd_en[b]   = rst_n && (vert_read || check_want);
+      ram_rd_addr[b] = check_read ? check_rd_pair : gvert.rd_slot[SlotW-1:1];
     end
 
     lsc_dec_ram_1r1w #(
@@ -306,7 +313,11 @@ module lsc_dec_graph
   end
 
   // Keep the seam numbers of each 64-slot word in one RAM row
-  assign seam_wr_en   = rst_n && host_valid_q;
+  // The enables are not gated with rst_n, whose input delay left too little
+  // time for the wrapper and the macros' enable setup. host_valid_q and the
+  // ingest unit's read are low from the first reset edge, and a write that
+  // was in flight at that edge only finishes a register write.
+  assign seam_wr_en   = host_valid_q;
   assign seam_wr_addr = {host_bank_q, host_slot_q[SlotW-1:BitW]};
   assign seam_wr_data = {WordBits{host_entry_q.seam}};
 
@@ -316,7 +327,7 @@ module lsc_dec_graph
     end
   end
 
-  assign seam_rd_en   = rst_n && gword.rd_en;
+  assign seam_rd_en   = gword.rd_en;
   assign seam_rd_addr = {gword.rd_bank, gword.rd_word};
 
   lsc_dec_ram_1r1w #(

@@ -14,6 +14,7 @@ module lsc_dec_graph_check
     output logic                                        bank,
     input  logic      [ NumSlots-1:0]                   valid,
     input  logic                                        port_free,
+    output logic                                        rd_want,
     output logic                                        rd_en,
     output logic      [    PairW-1:0]                   rd_pair,
     input  neighbor_t [PairSlots-1:0][NumNeighbors-1:0] rd_neighbor,
@@ -137,6 +138,7 @@ module lsc_dec_graph_check
   assign need_after = record_q[issue_index].need & ~(select_neighbor ? issue_bit : '0);
   assign issue_advance = running_q && issue_live && need_after == '0;
 
+  assign rd_want = running_q && request_live;
   assign rd_en = issue;
   assign rd_pair = request_q.pair;
   assign bank = bank_q;
