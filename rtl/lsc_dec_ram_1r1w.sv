@@ -29,31 +29,30 @@ module lsc_dec_ram_1r1w #(
   typedef logic [PadWidth-1:0] pad_word_t;
 
   // Deferred write
-  logic                   pend_valid;
-  logic       [AddrW-1:0] pend_addr;
-  logic       [Width-1:0] pend_data;
-  logic       [Width-1:0] pend_mask;
-  logic                   pend_hit;
-  logic                   new_hit;
-  logic                   write_pend;
-  logic                   write_new;
-  logic                   pend_next;
-  logic       [Width-1:0] merged_data;
-  logic       [Width-1:0] merged_mask;
+  logic                        pend_valid;
+  logic       [     AddrW-1:0] pend_addr;
+  logic       [     Width-1:0] pend_data;
+  logic       [     Width-1:0] pend_mask;
+  logic                        pend_hit;
+  logic                        new_hit;
+  logic                        write_pend;
+  logic                        write_new;
+  logic                        pend_next;
+  logic       [     Width-1:0] merged_data;
+  logic       [     Width-1:0] merged_mask;
 
   // Macro port A write
-  logic                   mac_wr_en;
-  full_addr_t             mac_wr_addr;
-  pad_word_t              mac_wr_data;
-  pad_word_t              mac_wr_mask;
-  full_addr_t             mac_rd_addr;
+  logic       [MacroAddrW-1:0] mac_wr_addr;
+  pad_word_t                   mac_wr_data;
+  pad_word_t                   mac_wr_mask;
+  full_addr_t                  mac_rd_addr;
 
   // Read side
-  logic       [TileW-1:0] rd_tile_q;
-  logic       [Width-1:0] fwd_data_q;
-  logic       [Width-1:0] fwd_mask_q;
-  pad_word_t              tile_dout   [2**TileW];
-  pad_word_t              macro_data;
+  logic       [     TileW-1:0] rd_tile_q;
+  logic       [     Width-1:0] fwd_data_q;
+  logic       [     Width-1:0] fwd_mask_q;
+  pad_word_t                   tile_dout   [2**TileW];
+  pad_word_t                   macro_data;
 
   // Choose the write for the macro this cycle
   // The macros have no conflict handling between their ports, so a write to
@@ -98,10 +97,9 @@ module lsc_dec_ram_1r1w #(
 
   // Drive the macro write port
   always_comb begin
-    mac_wr_en   = write_pend || write_new;
-    mac_wr_addr = full_addr_t'(wr_addr);
+    mac_wr_addr = MacroAddrW'(full_addr_t'(wr_addr));
     if (write_pend) begin
-      mac_wr_addr = full_addr_t'(pend_addr);
+      mac_wr_addr = MacroAddrW'(full_addr_t'(pend_addr));
     end
     mac_wr_data = pad_word_t'(wr_data);
     mac_wr_mask = pad_word_t'(wr_mask);
@@ -127,7 +125,10 @@ module lsc_dec_ram_1r1w #(
     logic tile_wr;
     logic tile_rd;
 
-    assign tile_wr = mac_wr_en && mac_wr_addr[MacroAddrW+:TileW] == TileW'(tile);
+    // Decode the tile of each write source apart, so that the read address
+    // test picks between two ready enables
+    assign tile_wr = (write_pend && full_addr_t'(pend_addr) >> MacroAddrW == full_addr_t'(tile))
+        || (write_new && full_addr_t'(wr_addr) >> MacroAddrW == full_addr_t'(tile));
     assign tile_rd = rd_en && mac_rd_addr[MacroAddrW+:TileW] == TileW'(tile);
 
     for (genvar column = 0; column < WidthTiles; column++) begin : g_width
@@ -140,7 +141,7 @@ module lsc_dec_ram_1r1w #(
             .A_MEN      (tile_wr),
             .A_WEN      (tile_wr),
             .A_REN      (1'b0),
-            .A_ADDR     (mac_wr_addr[MacroAddrW-1:0]),
+            .A_ADDR     (mac_wr_addr),
             .A_DIN      (mac_wr_data[column*MacroWidth+:MacroWidth]),
             .A_DLY      (1'b1),
             .A_DOUT     (unused_a_dout),
@@ -177,7 +178,7 @@ module lsc_dec_ram_1r1w #(
             .A_MEN      (tile_wr),
             .A_WEN      (tile_wr),
             .A_REN      (1'b0),
-            .A_ADDR     (mac_wr_addr[MacroAddrW-1:0]),
+            .A_ADDR     (mac_wr_addr),
             .A_DIN      (mac_wr_data[column*MacroWidth+:MacroWidth]),
             .A_DLY      (1'b1),
             .A_DOUT     (unused_a_dout),
@@ -214,7 +215,7 @@ module lsc_dec_ram_1r1w #(
             .A_MEN      (tile_wr),
             .A_WEN      (tile_wr),
             .A_REN      (1'b0),
-            .A_ADDR     (mac_wr_addr[MacroAddrW-1:0]),
+            .A_ADDR     (mac_wr_addr),
             .A_DIN      (mac_wr_data[column*MacroWidth+:MacroWidth]),
             .A_DLY      (1'b1),
             .A_DOUT     (unused_a_dout),
