@@ -148,7 +148,10 @@ Ports
 The mask monitor has no ready, so the decoder can never stall the mask stream.
 You connect it to the controller's mask stream as it is accepted by the
 sequencer, and ``ev_*`` and ``rec_*`` to the controller's event and correction
-streams.
+streams. The frame beats go to the host, which keeps the decoder's share of
+each patch's Pauli frame. If you do not use them, tie ``frm_tready`` high,
+because a full frame queue stalls the decoder and, after the layer store has
+filled, the event input.
 
 Reset
 =====
@@ -483,13 +486,14 @@ The root of a cluster that does not touch the boundary ends with parity 0.
 Sliding window
 --------------
 
-Window ``k`` decodes layers ``t`` to ``top = t + W - 1`` with ``t = kC``
-counted from the first layer after reset or a flush. It starts once layer
-``top`` is stored. Corrections on edges whose lower end is in layers ``t`` to
+A window decodes layers ``t`` to ``top = t + W - 1``. The first window after
+reset or a flush starts at the first layer stored after it, and every later
+window starts ``C`` layers after the one before it, with the ``C`` that the
+window before it used. A window starts once layer ``top`` is stored. Corrections on edges whose lower end is in layers ``t`` to
 ``t + C - 1`` are committed (the lower end of a time edge is its lower layer,
 and a spatial or boundary edge of vertex ``(s, r)`` lies in layer ``r``). A
 committed time edge from layer ``t + C - 1`` up to a detector ``(s, t + C)``
-flips the defect value of that detector for window ``k + 1`` (a carried
+flips the defect value of that detector for the next window (a carried
 defect). Nothing else of the window is kept. ``C`` and ``B`` are read from
 ``CTRL`` when a window starts.
 
@@ -497,7 +501,8 @@ A flush decodes what is stored with an open top: the stored layers from ``t``
 on are decoded in windows as usual while at least ``W`` remain, and the rest
 in one window whose top is the last stored layer and which commits all of
 them. A flush then clears the carried defects, the running results and the
-previous mask, and the next stored layer starts window 0 again.
+previous mask, and the next stored layer starts the first window again. A
+flush with no stored layer sends nothing.
 
 Operations and frame
 --------------------
@@ -505,7 +510,8 @@ Operations and frame
 An operation listed in the header of layer ``r`` has outcome equal to the
 product of the raw results in round ``r`` of the slots whose ``SEAM`` equals
 its operation table seam, read when the layer is committed. You must not
-rewrite the entry of an operation ID while a stored layer lists it. A
+rewrite the entry of an operation ID until its record has been taken on
+``rec``. A
 committed edge flips it when it changes an odd
 number of those results:
 
@@ -555,7 +561,9 @@ Latency
 
 With no backlog, the record of an operation whose parity round is ``r`` leaves
 by the end of round ``r + W + C + 1``, counting the event frame of round
-``r`` as arriving in round ``r + 1``.
+``r`` as arriving in round ``r + 1``. No backlog means that ``rec_tready`` and
+``frm_tready`` stay high and every window takes at most ``C x 64 - 64``
+cycles as ``MAX_DECODE`` counts them.
 
 Registers
 =========
@@ -564,8 +572,11 @@ Registers are 32 bits wide at 32-bit aligned byte addresses. Reserved bits
 read as 0 and ignore writes. Writes honour ``pstrb`` byte by byte. An access to
 an address that is not listed, a write to a read-only register and each case
 marked below complete with ``pslverr`` high and change nothing. Every access
-completes with no wait state, except a read of ``GRAPH_DATA0`` to
-``GRAPH_DATA2``, which completes within 4 cycles.
+completes with no wait state. A write to ``GRAPH_DATA2``, ``GRAPH_SWAP`` or
+``OP_DATA`` acts (stores the entry, requests the swap) whatever its strobes,
+with the fields merged byte by byte. A ``CTRL`` write that is refused starts
+no flush. An operation with seam 0 is counted in ``CNT_NO_SEAM`` also in a
+window over capacity.
 
 .. list-table::
    :header-rows: 1
