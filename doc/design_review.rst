@@ -231,3 +231,171 @@ written.
      - A merge counts as started once its mask is captured,
        and the owner completes it as unreliable.
      - ``link_hello_after_capture``
+
+Decoder
+=======
+
+The decoder plan was reviewed in the same way before its design started, and
+rows D1 to D6 are those findings, each fixed in the plan that the decoder
+interface specification follows. The specification was then reviewed again by
+a reviewer who had no part in it, against the requirements and the plan, and
+rows D7 to D18 are that review's findings. Each row names the test in
+``dv/dec/tests/tests.list`` that would fail without its fix. A finding that
+is not fixed yet is listed in ``dv/dec/tests/known_issues.list`` with its
+reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - D1
+     - A memory of four distance-15 patches with no error loses round ``r``.
+       The controller sends zero events for it and reads its results as 0,
+       so the events of ``r + 1`` are raw results, and each cluster's parity
+       becomes a raw stabilizer value with hundreds of false defects.
+     - serious
+     - The ingest unit keeps each slot's running result. A lost layer is
+       decoded with every word erased and results of 0, its event bits taken
+       as the running results before it.
+     - ``lost_round_quiet_memory``
+   * - D2
+     - A slot with FRESH clear enters the mask again in round ``r``, and two
+       X errors before ``r`` leave one defect whose cheapest path is a time
+       edge down to the never-measured ``(s, r - 1)``, so the frame flip is
+       wrong for a weight-2 error.
+     - serious
+     - A time edge up from ``(s, r)`` exists only when ``s`` is in the mask
+       of round ``r``, so there is none below a slot's first measured round.
+     - ``patch_prepared_again``, ``patch_prepared_again_late_errors``
+   * - D3
+     - A merge splits in round ``q`` and the next merge on the same seam
+       starts in ``q + 1``. The seam slots were in the mask of ``q``, so they
+       became detectors comparing a new random value with the old one, and
+       about half of them became defects with no error.
+     - serious
+     - A round is also fresh for a slot when the header lists an operation
+       whose table entry opens the slot's seam.
+     - ``remerge_after_split_zz``, ``remerge_after_split_xx``
+   * - D4
+     - A context moves from one seam to another every ``d + 1`` rounds, and
+       with contexts named per slot in the graph, a merge is decoded on the
+       wrong seam or a bank in use is rewritten.
+     - serious
+     - The graph holds every seam with a fixed seam number, and the operation
+       table gives each operation ID its seam and opens flag.
+     - ``context_moves_between_seams``
+   * - D5
+     - The decoder alone is reset for a round under traffic, and a mask input
+       with a ready stalls the sequencer's stream, so the controller skips a
+       frame and every patch loses a round.
+     - serious
+     - The mask input is a monitor with no ready. After reset it waits for a
+       last beat, and a frame it cannot keep is counted and dropped.
+     - ``mask_stream_never_stalls``, ``reset_under_traffic``
+   * - D6
+     - An erased word in round ``r`` gave both time edges of ``(s, r)``
+       weight 0 and merged clusters across a known result.
+     - minor
+     - Only the time edge up from ``(s, r)`` has weight 0.
+     - ``erased_word_edge_up``
+   * - D7
+     - The mask frame of round 20 is dropped but its event frame is normal.
+       The layer is stored as lost, so its events are replaced by the running
+       results and the running results are cleared, although the controller
+       sent real events. Every X stabilizer whose result is 1 then gives a
+       false defect, in this round and at every later lost round.
+     - serious
+     - Not fixed yet. The fix keeps the event bits of a frame with no mask
+       frame and erases every word, and applies the lost-layer rule only to
+       the controller's lost flag.
+     - known issue ``decoder_lost_layer_results``
+   * - D8
+     - A reset of the decoder alone, a round gap or ``CTRL.FLUSH`` under
+       traffic clears the running results and the previous mask while the
+       controller goes on, so a later lost round or a FRESH-clear slot is
+       compared with a wrong result.
+     - serious
+     - Not fixed yet. The fix keeps the running results across a host flush
+       and marks them unknown after a reset or a gap until the controller's
+       next lost round or session change.
+     - known issue ``decoder_flush_results``
+   * - D9
+     - The decoder is reset after it has taken beat 5 of an event frame, and
+       the next beat it takes is read as a header, so records go out for
+       operation IDs made of event bits.
+     - serious
+     - Not fixed yet. The fix drops beats up to the next ``ev_tlast`` after a
+       reset and after a frame cut at 18 beats.
+     - known issue ``decoder_mid_frame_header``
+   * - D10
+     - ``C`` changes from 4 to 2 between windows, and a window origin of
+       ``kC`` decodes two layers again and sends their records twice.
+     - serious
+     - Each window starts ``C`` layers after the one before it, with the
+       ``C`` that window used. The commit unit always starts a window at the
+       oldest stored layer.
+     - ``window_resize``
+   * - D11
+     - With ``B = 0`` a committed time edge up from the top layer goes to the
+       boundary and carries nothing, so a wrong result at the window edge
+       leaves a lone defect in the next window that can flip the frame.
+     - serious
+     - Not fixed yet. The fix carries every committed time edge up from the
+       last committed layer that is not the last before a flush.
+     - known issue ``decoder_carry_b0``
+   * - D12
+     - The controller is reset twice under traffic and four stale mask frames
+       of rounds that never come fill the keep, so every later frame is
+       dropped and every layer is lost.
+     - serious
+     - Not fixed yet. The fix releases kept frames on every event frame,
+       paired or not, and on a gap or session flush.
+     - known issue ``decoder_stale_masks``
+   * - D13
+     - After a reset of the decoder alone, the graph must be written again
+       and checked (at least 177 rounds), and the operation table is empty,
+       so outcomes and frame flips are wrong meanwhile and records of
+       dropped layers never come.
+     - serious
+     - Not fixed yet. The interface states what a reset clears. The fix
+       keeps the operation table and lets a swap validate a bank from its
+       RAM after a reset.
+     - known issue ``decoder_reset_blind``
+   * - D14
+     - Two lost rounds in a window of four distance-15 patches give over
+       1,024 defects with no physical error, so the window commits nothing.
+     - serious
+     - Not fixed yet. The fix counts capacity after the first closure over
+       zero-weight edges.
+     - known issue ``decoder_lost_capacity``
+   * - D15
+     - ``frm_tready`` tied low stalls the decoder after 16 commit steps, and
+       then the event input for good.
+     - serious
+     - The interface says where frame beats go and that ``frm_tready`` must
+       be tied high when they are not used.
+     - ``outputs_stalled``
+   * - D16
+     - The latency bound cannot hold for a window near capacity at
+       ``C = 1``.
+     - minor
+     - The bound is stated for windows that decode within ``C x 64 - 64``
+       cycles, with both outputs ready.
+     - ``record_latency``
+   * - D17
+     - The host cannot tell when a stored layer stops listing an operation,
+       so the rule on rewriting its table entry cannot be followed.
+     - minor
+     - The rule now ends when the operation's record is taken on ``rec``.
+     - ``context_moves_between_seams``
+   * - D18
+     - No register shows whether stored layers still use a bank, so a host
+       finds out by refused writes, each counted and raising the graph cause.
+     - minor
+     - Not fixed yet. ``STATUS`` shows the active bank and a pending swap.
+     - known issue ``decoder_bank_status``
