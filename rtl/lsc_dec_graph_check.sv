@@ -131,7 +131,9 @@ module lsc_dec_graph_check
   // choice off the RAM's address and the write port logic behind it
   assign request_live = request_q.own || request_q.neighbor;
   assign issue = running_q && request_live && port_free;
-  assign select_free = running_q && !start && (!request_live || issue);
+  // A start resets the check ahead of these choices, so they leave it out and
+  // keep the register write path off the request flops
+  assign select_free = running_q && (!request_live || issue);
   assign select_neighbor = select_free && issue_ready;
   assign select_own = select_free && !issue_ready && !records_full && pairs_left;
 
