@@ -42,7 +42,9 @@ module ``lsc_dec_tb`` and the plusargs ``+test=NAME`` and ``+seed=N``. Each
 test prints its progress with the cycle number and ends with ``PASS NAME`` or
 ``FAIL NAME``. A cycle watchdog ends a hung test with ``FAIL`` and prints the
 state of the streams. ``keeps_up`` takes ``+rounds=N`` to run fewer rounds
-while you debug. ``+verbose`` makes the model print every window's defects and
+while you debug. A run ends once every predicted beat has been taken, or
+once no beat has come for 200,000 cycles, and ``+drain_idle=N`` changes that
+limit. ``+verbose`` makes the model print every window's defects and
 corrections, and a build with ``+define+LSC_DEC_TRACE`` prints the design's
 window starts and correction edges beside them. The trace reaches into the
 design's unit interfaces, so the default build leaves it out.
@@ -197,6 +199,12 @@ Tests
      - Record and frame outputs held off until the layer store fills and
        ``ev_tready`` falls, with the mask stream running on
      - Flow control
+   * - ``stress_random``
+     - Merges and splits over three seams, errors, erased words, lost rounds,
+       missing mask frames, a session change, ``CTRL.FLUSH``, a short frame,
+       random ``C`` and ``B``, stream gaps, backpressure and a record stall,
+       all drawn in one run
+     - The decoding problem, Event frames, Gaps and sessions, Flow control
    * - ``reset_under_traffic``, ``reset_one_cycle``
      - A reset of the decoder alone during an event frame, once ``STATUS``
        shows a window running, then a register read, a mask beat, an event header and both

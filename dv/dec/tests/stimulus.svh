@@ -444,6 +444,7 @@ task automatic finish_run(int limit_cycles = 200000);
   event_bfm.wait_idle();
   wait_cycles(4);
   reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
+  void'($value$plusargs("drain_idle=%d", limit_cycles));
   drain_outputs(limit_cycles);
   check_counters();
   report_max_decode();

@@ -309,3 +309,65 @@ end)
   stream_plan(12);
   finish_run();
 end)
+
+// Merges, errors, erasures, lost rounds, missing mask frames, a session
+// change and flushes drawn together, on random C and B and random stalls
+`LSC_DEC_TEST("stress_random",
+              begin
+  seam_kind_e kinds[$];
+  int distance;
+  int round;
+  int id;
+  int count;
+  max_cycles = 3_000_000;
+  distance = 3 + 2 * $urandom_range(2);
+  kinds = '{SeamZZ, SeamXX, SeamZZ};
+  count = 200;
+  round = 'h20;
+  id = 1;
+  while (round < 'h20 + count - 20) begin
+    int seam_index;
+    int length;
+    seam_index = $urandom_range(2);
+    length = 2 + $urandom_range(distance - 1);
+    surgeries.push_back(make_surgery(seam_index, round, round + length - 1, seam_index, id,
+                                     id + 1));
+    id += 2;
+    round += length + $urandom_range(6);
+  end
+  for (int index = 0; index < 12; index++)
+    injections.push_back('{round: 'h20 + $urandom_range(count - 1), kind: 2,
+                           index: $urandom_range(NumWords - 1)});
+  for (int index = 0; index < 3; index++)
+    injections.push_back('{round: 'h20 + $urandom_range(count - 1), kind: 3, index: 0});
+  rec_sink.set_backpressure($urandom_range(70));
+  frm_sink.set_backpressure($urandom_range(70));
+  event_bfm.set_gap($urandom_range(30));
+  mask_bfm.set_gap($urandom_range(10));
+  setup_tile('{distance, distance, distance, distance}, '{0, 1, 2}, '{1, 2, 3}, kinds, 16'h0020,
+             1 + $urandom_range(15), $urandom_range(16));
+  sparse_errors(16'h0020, count, 16, 1);
+  noise_rate = 0.0005 * $urandom_range(2);
+  build_plan(16'h0020, count);
+  for (int index = 0; index < 4; index++) plan[$urandom_range(count - 1)].send_mask = 1'b0;
+  plan[$urandom_range(count - 1)].flush_after = 1'b1;
+  begin
+    int change;
+    change = 40 + $urandom_range(count - 80);
+    for (int index = change; index < count; index++) plan[index].frame.session = 8'h33;
+  end
+  if ($urandom_range(1)) begin
+    plan[60].event_beats = 5;
+    plan[60].event_last  = 4;
+  end
+  fork
+    stream_plan();
+    begin
+      wait_cycles(64 * (40 + $urandom_range(80)));
+      rec_sink.stall(1'b1);
+      wait_cycles(64 * $urandom_range(40));
+      rec_sink.stall(1'b0);
+    end
+  join
+  finish_run();
+end)
