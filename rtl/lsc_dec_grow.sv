@@ -84,6 +84,11 @@ module lsc_dec_grow
   cluster_entry_t                  child_q;
   member_count_t                   clean_pos_q;
   logic                            clean_valid_q;
+  logic                            clean_write_q;
+  vertex_t                         clean_vertex_q;
+  logic                            snap_write_q;
+  cluster_t                        snap_id_q;
+  logic                            snap_grows_q;
 
   logic           [  NumWords-1:0] carry_words;
   word_t                           carry_word;
@@ -103,7 +108,6 @@ module lsc_dec_grow
   logic                            zero_weight_near;
   cluster_t                        walk_cluster_q;
   logic                            walk_in_step_q;
-  logic                            near_q;
   grown_t                          walk_grown_q;
   logic                            last_layer;
   logic                            root_found;
@@ -151,9 +155,10 @@ module lsc_dec_grow
 
   // A new member has a full edge only through a zero-weight time edge, because
   // any member whose growth filled an edge to it closed that edge itself.
-  assign zero_weight_near = erased_of[mem_rdata.offset][mem_rdata.slot[SlotW-1:BitW]] ||
-      (mem_rdata.offset != '0 &&
-       erased_of[mem_rdata.offset-1'b1][mem_rdata.slot[SlotW-1:BitW]]);
+  // Test the member once it sits in vertex_q, off the list RAM's read path.
+  assign zero_weight_near = erased_of[vertex_q.offset][vertex_q.slot[SlotW-1:BitW]] ||
+      (vertex_q.offset != '0 &&
+       erased_of[vertex_q.offset-1'b1][vertex_q.slot[SlotW-1:BitW]]);
 
   assign next_word = lowest_word(words_q);
   assign next_bit = lowest_bit(bits_q);
@@ -315,14 +320,13 @@ module lsc_dec_grow
         end
         StWalkVertex: begin
           vertex_q <= mem_rdata;
-          near_q <= zero_weight_near;
           walk_in_step_q <= pos_q < walk_end_q;
           state_q <= StWalkGrow;
         end
         StWalkGrow: begin
           walk_cluster_q <= walk_state.cluster;
           walk_grown_q   <= walk_state.grown;
-          if (!walk_in_step_q && !near_q) begin
+          if (!walk_in_step_q && !zero_weight_near) begin
             pos_q   <= pos_q + 1'b1;
             state_q <= StWalkRead;
           end else begin
@@ -383,7 +387,6 @@ module lsc_dec_grow
             entry_b_q <= ctab.rdata;
             state_q   <= StUnion;
           end else if (action_q == ActSnap) begin
-            grow_q[id_q[ClusterW-1:0]] <= root_grows;
             if (root_grows) begin
               any_grow_q <= 1'b1;
             end
@@ -463,6 +466,41 @@ module lsc_dec_grow
     end
   end
 
+  // Write each cluster's growth flag a cycle after its root is found, which
+  // keeps the cluster table's read data off the flags' decode
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_write_q <= 1'b0;
+    end else begin
+      snap_write_q <= state_q == StFindWait && root_found && !find_second_q && action_q == ActSnap;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snap_id_q    <= id_q[ClusterW-1:0];
+    snap_grows_q <= root_grows;
+    if (snap_write_q) begin
+      grow_q[snap_id_q] <= snap_grows_q;
+    end
+  end
+
+  // Clear each member a cycle after its list read returns
+  // The last clear lands in the cycle after clean_done, while the engine
+  // reports the window done and nothing else uses the vertex state.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clean_write_q <= 1'b0;
+    end else begin
+      clean_write_q <= clean_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clean_valid_q) begin
+      clean_vertex_q <= mem_rdata;
+    end
+  end
+
   assign done = state_q == StFinish;
   assign overflow = overflow_q;
   assign clean_done = state_q == StClean && clean_pos_q == count_q && !clean_valid_q;
@@ -518,8 +556,11 @@ module lsc_dec_grow
   assign mem_rdata = members.rdata;
 
   // Vertex state reads and writes
+  // A read takes its row from read_vertex, which keeps the list RAM's read
+  // data off the write mask
   always_comb begin
     vertex_t target;
+    vertex_t read_vertex;
     vert_state_t value;
     vert_state_t fields;
     target = vertex_q;
@@ -542,7 +583,6 @@ module lsc_dec_grow
       end
       StWalkVertex: begin
         vstate.en = 1'b1;
-        target = mem_rdata;
       end
       StWalkDecide: begin
         vstate.en = walk_grows_q && walk_grown_q != GrownFull;
@@ -557,14 +597,15 @@ module lsc_dec_grow
         target = other_vertex_q;
         value = '{member: 1'b1, grown: '0, cluster: root_a_q, reached: 1'b0, parity: 1'b0};
       end
-      StClean: begin
-        vstate.en = clean_valid_q;
-        vstate.we = 1'b1;
-        target = mem_rdata;
-      end
       default: ;
     endcase
-    vstate.addr  = vram_addr(target);
+    if (clean_write_q) begin
+      vstate.en = 1'b1;
+      vstate.we = 1'b1;
+      target = clean_vertex_q;
+    end
+    read_vertex  = state_q == StWalkVertex ? mem_rdata : target;
+    vstate.addr  = vram_addr(read_vertex);
     vstate.wdata = {Lanes{value}};
     vstate.wmask = lane_row(target, fields);
   end
