@@ -102,7 +102,9 @@ package lsc_dec_engine_pkg;
     PeelEmitOwn,
     PeelEmitOther,
     PeelEmitSend,
-    PeelRevNext
+    PeelRevNext,
+    PeelClusterStart,
+    PeelEmitRead
   } peel_state_e;
 
   // Full test, from the growth of both ends

@@ -43,6 +43,7 @@ module lsc_dec_peel
   order_entry_t                  node_q;
   vertex_t                       bfs_vertex_q;
   graph_entry_t                  own_entry_q;
+  order_entry_t                  root_q;
   beat_t                         beat_q;
   logic                          finish_q;
 
@@ -181,15 +182,27 @@ module lsc_dec_peel
             state_q <= PeelClusterCheck;
           end
         end
+        // Take the root into a register before writing it, which keeps the
+        // cluster table's read data off the other RAMs' ports
         PeelClusterCheck: begin
           if (!peel_root) begin
             id_q <= id_q + 1'b1;
             state_q <= PeelClusterRead;
           end else begin
-            head_q  <= '0;
-            tail_q  <= member_count_t'(1);
-            state_q <= PeelBfsRead;
+            head_q <= '0;
+            tail_q <= member_count_t'(1);
+            root_q <= '{
+                vertex: start_vertex,
+                owner: start_vertex,
+                edge_num: root_entry.bnd_edge,
+                has_edge: root_entry.touches,
+                from_vertex: 1'b0
+            };
+            state_q <= PeelClusterStart;
           end
+        end
+        PeelClusterStart: begin
+          state_q <= PeelBfsRead;
         end
 
         // Breadth-first tree over full edges
@@ -250,14 +263,19 @@ module lsc_dec_peel
         PeelEmitCheck: begin
           state_q <= committed ? PeelEmitOwn : PeelRevNext;
         end
+        // Read the other end's entry from the register, a cycle after the own
+        // entry arrives, to keep the graph RAM's read data off its read port
         PeelEmitOwn: begin
           own_entry_q <= gvert.entry;
           if (spatial) begin
-            state_q <= PeelEmitOther;
+            state_q <= PeelEmitRead;
           end else begin
             beat_q  <= beat;
             state_q <= PeelEmitSend;
           end
+        end
+        PeelEmitRead: begin
+          state_q <= PeelEmitOther;
         end
         PeelEmitOther: begin
           beat_q  <= beat;
@@ -295,17 +313,11 @@ module lsc_dec_peel
     ord_addr = head_q[MemberW-1:0];
     ord_wdata = '0;
     case (state_q)
-      PeelClusterCheck: begin
-        ord_en = peel_root;
+      PeelClusterStart: begin
+        ord_en = 1'b1;
         ord_we = 1'b1;
         ord_addr = '0;
-        ord_wdata = '{
-            vertex: start_vertex,
-            owner: start_vertex,
-            edge_num: root_entry.bnd_edge,
-            has_edge: root_entry.touches,
-            from_vertex: 1'b0
-        };
+        ord_wdata = root_q;
       end
       PeelBfsRead: begin
         ord_en = head_q != tail_q;
@@ -351,10 +363,10 @@ module lsc_dec_peel
     vstate.en = 1'b0;
     vstate.we = 1'b0;
     case (state_q)
-      PeelClusterCheck: begin
-        vstate.en = peel_root;
+      PeelClusterStart: begin
+        vstate.en = 1'b1;
         vstate.we = 1'b1;
-        target = start_vertex;
+        target = root_q.vertex;
         value.reached = 1'b1;
         fields.reached = 1'b1;
       end
@@ -399,10 +411,10 @@ module lsc_dec_peel
     gvert.rd_slot = node_q.owner.slot;
     if (state_q == PeelEmitCheck) begin
       gvert.rd_en = committed;
-    end else if (state_q == PeelEmitOwn) begin
-      gvert.rd_en   = spatial;
+    end else if (state_q == PeelEmitRead) begin
+      gvert.rd_en   = 1'b1;
       gvert.rd_bank = bank_of[node_q.owner.offset];
-      gvert.rd_slot = gvert.entry.neighbor[node_q.edge_num[1:0]].slot;
+      gvert.rd_slot = other_slot;
     end
   end
 
