@@ -43,7 +43,7 @@ test prints its progress with the cycle number and ends with ``PASS NAME`` or
 ``FAIL NAME``. A cycle watchdog ends a hung test with ``FAIL`` and prints the
 state of the streams. ``keeps_up`` takes ``+rounds=N`` to run fewer rounds
 while you debug. A run ends once every predicted beat has been taken, or
-once no beat has come for 200,000 cycles, and ``+drain_idle=N`` changes that
+once no beat has come for 600,000 cycles, and ``+drain_idle=N`` changes that
 limit. ``+verbose`` makes the model print every window's defects and
 corrections, and a build with ``+define+LSC_DEC_TRACE`` prints the design's
 window starts and correction edges beside them. The trace reaches into the

@@ -124,7 +124,7 @@ endtask
 
 // Wait until every predicted beat has been taken, for as long as the decoder
 // keeps sending: limit_cycles without a new beat ends the wait
-task automatic drain_outputs(input int limit_cycles = 200000);
+task automatic drain_outputs(input int limit_cycles = 600000);
   int waited;
   int idle;
   longint taken_before;

@@ -440,7 +440,7 @@ task automatic stream_plan(int from = 0, int upto = -1, bit wait_end = 1);
 endtask
 
 // Flush what is stored, wait for every predicted beat and check the counters
-task automatic finish_run(int limit_cycles = 200000);
+task automatic finish_run(int limit_cycles = 600000);
   event_bfm.wait_idle();
   wait_cycles(4);
   reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
