@@ -448,6 +448,9 @@ task automatic finish_run(int limit_cycles = 600000);
   drain_outputs(limit_cycles);
   check_counters();
   report_max_decode();
+
+  // Check that the flush left no layer, window or flush behind
+  reg_check(RegStatus, 32'h0, 32'h0000_037F);
 endtask
 
 task automatic report_max_decode();
