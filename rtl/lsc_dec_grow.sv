@@ -111,6 +111,8 @@ module lsc_dec_grow
   grown_t                          walk_grown_q;
   logic                            last_layer;
   logic                            root_found;
+  logic                            find_jump;
+  cluster_t                        find_next;
   logic                            root_grows;
   logic                            snap_last;
   cluster_entry_t                  merged;
@@ -195,8 +197,16 @@ module lsc_dec_grow
   end
 
   assign root_found = ctab.rdata.parent == find_addr_q;
+
+  // Next address of a find
+  // A root lists itself as parent, so the parent read is the next address in
+  // every case but the two that move on to another cluster. This leaves the
+  // root test a single select on the address flops.
+  assign find_jump = root_found && !find_second_q && (action_q == ActSnap || action_q == ActUnion);
+  assign find_next = !find_jump ? ctab.rdata.parent :
+      action_q == ActSnap ? cluster_t'(id_q + 1'b1) : other_cluster_q;
   assign root_grows = ctab.rdata.parity && !ctab.rdata.touches;
-  assign snap_last  = id_q + 1'b1 == clusters_q;
+  assign snap_last = id_q + 1'b1 == clusters_q;
 
   // Merge two roots by rank
   always_comb begin
@@ -380,29 +390,26 @@ module lsc_dec_grow
 
         // Follow parent pointers to the root
         StFindWait: begin
-          if (!root_found) begin
-            find_addr_q <= ctab.rdata.parent;
-          end else if (find_second_q) begin
+          find_addr_q <= find_next;
+          if (root_found && find_second_q) begin
             root_b_q  <= find_addr_q;
             entry_b_q <= ctab.rdata;
             state_q   <= StUnion;
-          end else if (action_q == ActSnap) begin
+          end else if (root_found && action_q == ActSnap) begin
             if (root_grows) begin
               any_grow_q <= 1'b1;
             end
             id_q <= id_q + 1'b1;
-            find_addr_q <= cluster_t'(id_q + 1'b1);
             if (snap_last) begin
               state_q <= StSnapNext;
             end
-          end else begin
+          end else if (root_found) begin
             root_a_q  <= find_addr_q;
             entry_a_q <= ctab.rdata;
             case (action_q)
               ActBoundary: state_q <= StBoundary;
               ActJoin: state_q <= StJoin;
               default: begin
-                find_addr_q   <= other_cluster_q;
                 find_second_q <= 1'b1;
               end
             endcase
