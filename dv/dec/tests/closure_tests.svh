@@ -32,8 +32,11 @@ task automatic stream_plan_flush_in_frame(int flush_rounds[$]);
       foreach (flush_rounds[index])
       if (flush_rounds[index] == slot - 1) begin
         wait_cycles(3);
-        note($sformatf("CTRL.FLUSH while event frame %0d is coming in, %0d beats left", slot - 1,
-                       event_bfm.queued()));
+        note($sformatf(
+             "CTRL.FLUSH while event frame %0d is coming in, %0d beats left",
+             slot - 1,
+             event_bfm.queued()
+             ));
         if (event_bfm.queued() == 0) fail("the event frame ended before the flush was written");
         reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
       end
@@ -82,6 +85,86 @@ end)
   rec_sink.set_backpressure(20);
   frm_sink.set_backpressure(20);
   memory_run(distances, commit, buffer, 96, 0, 0.01, 0);
+end)
+
+// Write GRAPH_SWAP at a different offset from each event frame, so that a
+// write meets the cycle in which a header is taken. The named round lies far
+// ahead, so no swap applies and each request replaces the last.
+`LSC_DEC_TEST("closure_swap_at_header",
+              begin
+  round_t far_round;
+  max_cycles = 400_000;
+  stream_setup(4, 4, 40);
+  load_graph(1);
+  far_round = 16'h0040 + 16'h4000;
+  for (int slot = 0; slot <= plan.size(); slot++) begin
+    longint slot_start;
+    slot_start = cycle;
+    if (slot < plan.size()) put_mask_frame(plan[slot].mask);
+    if (slot > 0)
+      fork
+        if (slot > 1 && slot < plan.size()) reg_write(RegGraphSwap, {15'h0, 1'b1, far_round});
+        begin
+          if (slot > 1) wait_cycles((slot - 2) % 6);
+          plan_event_cycle.push_back(cycle);
+          put_event_frame(plan[slot-1].frame, plan[slot-1].event_beats, plan[slot-1].event_last);
+        end
+      join
+    while (cycle < slot_start + longint'(round_cycles)) @(posedge clk);
+  end
+  event_bfm.wait_idle();
+  mask_bfm.wait_idle();
+  finish_run();
+end)
+
+// List an operation on every context in every round and stall the record
+// sink for several rounds at a time, so that the record queue fills
+`LSC_DEC_TEST("closure_record_queue_full",
+              begin
+  for (int round = 'h42; round < 'h40 + 44; round++)
+    for (int ctx = 0; ctx < 4; ctx++)
+      listings.push_back('{round: round, ctx: ctx, id: 40 + ctx, seam: 1, opens: 1'b0});
+  stream_setup(2, 2, 48);
+  fork
+    stream_plan();
+    begin
+      for (int burst = 0; burst < 4; burst++) begin
+        wait_cycles(400);
+        rec_sink.stall(1);
+        wait_cycles(5 * 64);
+        rec_sink.stall(0);
+      end
+    end
+  join
+  finish_run();
+end)
+
+// Hold an APB access over a reset, driven on the bus without the bus model so
+// that it ends before reset does, and check that it changed nothing
+`LSC_DEC_TEST("closure_access_in_reset",
+              begin
+  stream_setup(3, 5, 24);
+  stream_plan(0, 12);
+  fork
+    reset_dut(6);
+    begin
+      @(negedge clk);
+      apb.paddr  = RegIrqEnable;
+      apb.pwrite = 1'b1;
+      apb.pwdata = 32'h0000_001F;
+      apb.pstrb  = 4'hF;
+      apb.psel   = 1'b1;
+      @(negedge clk);
+      apb.penable = 1'b1;
+      repeat (3) @(negedge clk);
+      if (pready !== 1'b0) fail("pready is not low in reset");
+      apb.psel    = 1'b0;
+      apb.penable = 1'b0;
+    end
+  join
+  wait_cycles(2);
+  reg_check(RegIrqEnable, 32'h0);
+  reg_check(RegCtrl, 32'h0000_0404);
 end)
 
 `ifdef VERILATOR
