@@ -437,7 +437,9 @@ module lsc_dec_regs
   assign gwr.wr_slot = graph_slot_q;
 
   // Swap request
-  assign gwr.swap_valid = rst_n && write_ok && reg_sel == RegGraphSwap;
+  // A write to GRAPH_SWAP has no error case, so the request skips the error
+  // terms of the other registers, which keeps them off the swap check's start
+  assign gwr.swap_valid = rst_n && write && reg_sel == RegGraphSwap;
   assign gwr.swap_bank = graph_swap_new.bank;
   assign gwr.swap_round = graph_swap_new.round;
 
