@@ -44,6 +44,9 @@ module lsc_dec_peel
   vertex_t                       bfs_vertex_q;
   graph_entry_t                  own_entry_q;
   order_entry_t                  root_q;
+  logic                          own_bank_q;
+  logic                          other_bank_q;
+  logic                          committed_q;
   beat_t                         beat_q;
   logic                          finish_q;
 
@@ -245,7 +248,12 @@ module lsc_dec_peel
           node_q  <= ord_rdata;
           state_q <= PeelRevLoad;
         end
+        // Look up the banks of both ends and the commit test early, so that
+        // the graph reads start from flops
         PeelRevLoad: begin
+          own_bank_q <= bank_of[lower];
+          other_bank_q <= bank_of[node_q.owner.offset];
+          committed_q <= committed;
           state_q <= PeelRevParity;
         end
         PeelRevParity: begin
@@ -261,7 +269,7 @@ module lsc_dec_peel
 
         // Send the edge if its lower end is committed
         PeelEmitCheck: begin
-          state_q <= committed ? PeelEmitOwn : PeelRevNext;
+          state_q <= committed_q ? PeelEmitOwn : PeelRevNext;
         end
         // Read the other end's entry from the register, a cycle after the own
         // entry arrives, to keep the graph RAM's read data off its read port
@@ -407,13 +415,13 @@ module lsc_dec_peel
   // Graph entries of the edge's ends
   always_comb begin
     gvert.rd_en   = 1'b0;
-    gvert.rd_bank = bank_of[lower];
+    gvert.rd_bank = own_bank_q;
     gvert.rd_slot = node_q.owner.slot;
     if (state_q == PeelEmitCheck) begin
-      gvert.rd_en = committed;
+      gvert.rd_en = committed_q;
     end else if (state_q == PeelEmitRead) begin
       gvert.rd_en   = 1'b1;
-      gvert.rd_bank = bank_of[node_q.owner.offset];
+      gvert.rd_bank = other_bank_q;
       gvert.rd_slot = other_slot;
     end
   end
