@@ -171,8 +171,11 @@ again, and no bank is active.
 
 After a reset the mask monitor ignores beats up to and including the first
 beat with ``mask_last`` high, so that it never takes the tail of a frame as a
-whole one. The event input starts with the next beat it accepts as the header
-of a frame.
+whole one. The event input likewise drops the beats that it accepts up to and
+including the first with ``ev_tlast`` high, without counting them, and takes
+the beat after that as the header of a frame. A frame that is whole when the
+reset ends is therefore dropped too, and the next one starts a flush as a gap
+in round numbers.
 
 Frames
 ======
@@ -189,9 +192,11 @@ with more or fewer than 17 beats is dropped and counted in
 
 The decoder keeps up to 4 mask frames that no event frame has yet used. A
 mask frame that arrives while 4 are kept is dropped and counted in
-``CNT_MASK_DROP``. When an event frame of round ``r`` is paired, every kept
-mask frame of round ``r`` or earlier in serial order (the round difference
-modulo 65,536 below 32,768) is released. If two kept frames have the round of
+``CNT_MASK_DROP``. When an event frame of round ``r`` is taken, paired or
+not, every kept mask frame is released whose round is not one of ``r + 1``
+to ``r + 4`` (modulo 65,536), so frames of rounds that are past, and frames
+left from before a restart of the controller's round numbers, never stay
+kept. If two kept frames have the round of
 the event frame, the older one pairs and both are released.
 
 Event frames
@@ -225,15 +230,19 @@ to ``64k + 63``.
 
 An event frame whose ``ev_tlast`` does not fall on its 18th beat is malformed.
 Its beats up to and including the one with ``ev_tlast`` high (or the 18th, if
-``ev_tlast`` is still low) are one frame. It is counted in ``CNT_MALFORMED``,
+``ev_tlast`` is still low) are one frame. After a frame cut at its 18th beat,
+the beats up to and including the next with ``ev_tlast`` high are dropped
+without being counted. The frame is counted in ``CNT_MALFORMED``,
 raises the frame cause, and is stored as a lost layer of the round, session
 and operations of its header. It pairs with a kept mask frame like any other
 event frame.
 
 An event frame is paired with the kept mask frame of its round. If there is
-none, the layer is stored as lost, with the mask of the previous stored layer
-(all zero if no layer was stored since reset or the last flush), and it is counted in ``CNT_NO_MASK`` and raises
-the frame cause.
+none, the layer takes the mask of the previous stored layer (all zero if no
+layer was stored since reset or the last flush), every word of it counts as
+erased, and it is counted in ``CNT_NO_MASK`` and raises the frame cause. It
+is not lost: its event bits and the running results are used as for any
+other layer.
 
 Records
 -------
@@ -374,9 +383,10 @@ Detectors
 
 The decoder keeps a running result ``R[s]`` for every slot, zero after reset
 and after every flush. For a layer that is not lost, ``R`` after the layer is
-``R`` before it XOR the layer's event bits. For a lost layer, ``R`` after it is
-zero, and its event bits are taken as ``R`` before it, because the controller
-sends zero events for a lost round and reads its results as zero.
+``R`` before it XOR the layer's event bits. A layer is lost when the lost bit
+of its header is set or its frame was malformed. For a lost layer, ``R`` after
+it is zero, and its event bits are taken as ``R`` before it, because the
+controller sends zero events for a lost round and reads its results as zero.
 
 Round ``r`` is fresh for slot ``s`` when either:
 
