@@ -14,5 +14,7 @@ coverage_off -file "dv/*"
 
 // Cover points waived because no stimulus can reach them, one a line as
 // "// cover", the point below the decoder instance and the reason. The
-// coverage report reads these lines, because coverage_off does not remove
-// cover properties.
+// coverage report reads these lines, because coverage_off does not remove the
+// checkers' cover properties.
+
+// cover u_engine.u_checker.c_start_while_clearing The same checker asserts that the engine is idle whenever a window starts, so the point is reached only when that assertion fails.

@@ -167,6 +167,151 @@ end)
   reg_check(RegCtrl, 32'h0000_0404);
 end)
 
+// Write every register with each byte strobe alone. Expected values follow
+// the register table: a read-only register refuses the write and keeps its
+// value, the others merge the strobed byte.
+task automatic strobe_lanes();
+  foreach (reg_table[index])
+    for (int lane = 0; lane < 4; lane++) begin
+      reg_info_t info;
+      logic [31:0] data;
+      logic [31:0] previous;
+      logic [3:0] strb;
+      info = reg_table[index];
+      data = $urandom;
+      strb = 4'(1 << lane);
+      if (info.read_only) begin
+        reg_read(info.offset, previous);
+        reg_write_expect(info.offset, data, strb, 1);
+        reg_check(info.offset, previous);
+      end else
+        case (info.offset)
+          RegCtrl: begin
+            reg_read(info.offset, previous);
+            data[4:0]  = 5'(1 + $urandom_range(15));
+            data[12:8] = 5'($urandom_range(16));
+            reg_write_expect(info.offset, data, strb, 0);
+            reg_check(info.offset, strobe_merge(previous, data, strb) & info.readable);
+          end
+          RegGraphAddr, RegGraphData0, RegGraphData1, RegIrqEnable, RegOpAddr: begin
+            reg_read(info.offset, previous);
+            reg_write_expect(info.offset, data, strb, 0);
+            reg_check(info.offset, strobe_merge(previous, data, strb) & info.readable);
+          end
+          default: reg_write_expect(info.offset, data, strb, 0);
+        endcase
+    end
+  check_counters();
+endtask
+
+`LSC_DEC_TEST("closure_strobe_lanes",
+              begin
+  strobe_lanes();
+end)
+
+// Write IRQ_STATUS back to back while events raise causes, so that writes
+// meet events in the same cycle
+bit hammer_irq;
+
+// Leave a cycle after each write, because the bus model would otherwise
+// never let another access in
+task automatic hammer_irq_status();
+  while (hammer_irq) begin
+    reg_write(RegIrqStatus, 32'h0000_001F);
+    wait_cycles(1);
+  end
+endtask
+
+// Enable each cause alone while every raised cause is held
+task automatic enable_each_cause();
+  for (int cause = 0; cause < NumCauses; cause++) begin
+    reg_write(RegIrqEnable, 32'(1 << cause));
+    wait_cycles(3);
+  end
+  reg_write(RegIrqEnable, 32'h0);
+endtask
+
+// Flush, drain and clear the causes, then compare the counters
+task automatic finish_cleared();
+  event_bfm.wait_idle();
+  wait_cycles(4);
+  reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
+  drain_outputs();
+  reg_write(RegIrqStatus, 32'h0000_001F);
+  check_counters();
+endtask
+
+// Write a chain of entries into bank 1 in which each slot lists the next
+// and none lists back, for a check that counts a listing every few cycles
+task automatic load_asymmetric_bank(int first, int count);
+  reg_write(RegGraphAddr, {21'h0, 1'b1, 10'(first)});
+  for (int slot = first; slot < first + count; slot++) begin
+    reg_write(RegGraphData0, 32'h1);
+    reg_write(RegGraphData1, {21'h0, 1'b1, 10'(slot + 1)});
+    reg_write(RegGraphData2, 32'h0);
+  end
+endtask
+
+`LSC_DEC_TEST("closure_irq_causes",
+              begin
+  max_cycles = 400_000;
+  for (int round = 'h44; round < 'h40 + 60; round += 5)
+    listings.push_back('{round: round, ctx: 1, id: 9, seam: 0, opens: 1'b0});
+  stream_setup(4, 4, 64);
+  plan[6].send_mask = 1'b0;
+  plan[12].send_mask = 1'b0;
+  plan[12].send_event = 1'b0;
+  plan[40].send_mask = 1'b0;
+  plan[46].send_mask = 1'b0;
+  plan[46].send_event = 1'b0;
+  load_asymmetric_bank(900, 60);
+  swap_graph(1, 16'h0040 + 16'h4000);
+
+  note("causes raised and held, each enabled alone");
+  stream_plan(0, 30, 0);
+  event_bfm.wait_idle();
+  drain_outputs();
+  enable_each_cause();
+
+  note("IRQ_STATUS cleared back to back while causes are raised");
+  hammer_irq = 1'b1;
+  fork
+    hammer_irq_status();
+    begin
+      longint check_end;
+      swap_graph(1, 16'h0040 + 16'h4000, 0);
+      check_end = cycle + SwapCheckCycles + 80;
+      stream_plan(30, -1);
+      while (cycle < check_end) @(posedge clk);
+      hammer_irq = 1'b0;
+    end
+  join
+  finish_cleared();
+end)
+
+// A window over capacity with the capacity cause enabled alone, IRQ_STATUS
+// cleared back to back, and a swap check that shares the graph port with a
+// busy engine
+`LSC_DEC_TEST("closure_capacity_irq",
+              begin
+  max_cycles = 1_500_000;
+  setup_tile('{15, 15, 15, 15}, no_seams, no_seams, no_kinds, 16'h0010, 8, 8);
+  load_graph(1);
+  noise_rate = 0.03;
+  build_plan(16'h0010, 40);
+  reg_write(RegIrqEnable, 32'h4);
+  reg_write(RegGraphSwap, {15'h0, 1'b1, 16'h0010 + 16'h4000});
+  hammer_irq = 1'b1;
+  fork
+    hammer_irq_status();
+    begin
+      stream_plan();
+      hammer_irq = 1'b0;
+    end
+  join
+  finish_cleared();
+end)
+
 `ifdef VERILATOR
 // Write a second coverage file in which every instance and generate index
 // keeps its own count, for the cover points. Guard the C++, because builds
