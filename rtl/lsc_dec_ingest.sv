@@ -70,11 +70,13 @@ module lsc_dec_ingest
 
   // Event receive
   logic                        ready_en_q;
+  logic                        skip_q;
   logic        [    BeatW-1:0] beat_q;
   logic                        accept;
   logic                        at_header;
   logic                        frame_end;
   logic                        malformed;
+  logic                        in_frame;
   logic                        hold_header;
   entry_t                      recv_q;
   entry_t                      recv_hdr;
@@ -174,11 +176,12 @@ module lsc_dec_ingest
   assign fill = (CountW + 1)'(lwr.count) + (CountW + 1)'(inflight_q);
   assign hold_header = lwr.full || fill >= (CountW + 1)'(StoreLayers) || !buffer_free
       || queue_count_q > (QueuePtrW + 1)'(QueueDepth - 2);
-  assign at_header = beat_q == '0;
+  assign at_header = beat_q == '0 && !skip_q;
+  assign in_frame = (accept && at_header) || beat_q != '0;
   // Gate with rst_n too, so the port is low from the first reset cycle on
   assign ev_tready = rst_n && ready_en_q && !(at_header && hold_header);
   assign accept = ev_tvalid && ev_tready;
-  assign frame_end = accept && (ev_tlast || beat_q == BeatW'(EventFrameBeats - 1));
+  assign frame_end = accept && !skip_q && (ev_tlast || beat_q == BeatW'(EventFrameBeats - 1));
   assign malformed = !(ev_tlast && beat_q == BeatW'(EventFrameBeats - 1));
 
   // Pick a free event buffer
@@ -224,8 +227,19 @@ module lsc_dec_ingest
       beat_q <= '0;
     end else if (frame_end) begin
       beat_q <= '0;
-    end else if (accept) begin
+    end else if (accept && !skip_q) begin
       beat_q <= beat_q + BeatW'(1);
+    end
+  end
+
+  // Drop beats up to a last beat after reset and after a frame cut at its 18th beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skip_q <= 1'b1;
+    end else if (accept && skip_q && ev_tlast) begin
+      skip_q <= 1'b0;
+    end else if (frame_end && !ev_tlast) begin
+      skip_q <= 1'b1;
     end
   end
 
@@ -249,10 +263,13 @@ module lsc_dec_ingest
     done_entry = recv_hdr;
     done_entry.paired = pair_found;
     done_entry.mask_slot = pair_slot;
-    done_entry.lost = recv_hdr.lost || malformed || !pair_found;
+    done_entry.lost = recv_hdr.lost || malformed;
     done_entry.flush_after = recv_flush_q || cfg.flush;
     if (beat_q == BeatW'(1)) begin
       done_entry.erased = ev_tdata[NumWords-1:0];
+    end
+    if (!pair_found) begin
+      done_entry.erased = '1;
     end
   end
 
@@ -283,7 +300,7 @@ module lsc_dec_ingest
     flush_to_tail = 1'b0;
     flush_to_proc = 1'b0;
     flush_alone   = 1'b0;
-    if (cfg.flush && !frame_end && !(accept || !at_header)) begin
+    if (cfg.flush && !frame_end && !in_frame) begin
       if (queue_count_q > (QueuePtrW + 1)'(dequeue)) begin
         flush_to_tail = 1'b1;
       end else if (state_q == ProcFrame || (dequeue && queue_q[queue_head_q].frame)) begin
@@ -299,7 +316,7 @@ module lsc_dec_ingest
       recv_flush_q <= 1'b0;
     end else if (frame_end) begin
       recv_flush_q <= 1'b0;
-    end else if (cfg.flush && (accept || !at_header)) begin
+    end else if (cfg.flush && in_frame) begin
       recv_flush_q <= 1'b1;
     end
   end

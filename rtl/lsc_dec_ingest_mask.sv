@@ -55,7 +55,7 @@ module lsc_dec_ingest_mask
   logic        [   Slots-1:0] match;
   logic        [   Slots-1:0] older_q      [Slots];
   logic        [   Slots-1:0] keep_now;
-  round_t                     age          [Slots];
+  round_t                     ahead        [Slots];
   logic                       frame_end;
   logic                       frame_good;
   logic                       ram_we;
@@ -134,7 +134,7 @@ module lsc_dec_ingest_mask
     pair_found = 1'b0;
     pair_slot  = '0;
     for (int slot = 0; slot < Slots; slot++) begin
-      age[slot]   = pair_round - round_q[slot];
+      ahead[slot] = round_q[slot] + ~pair_round;
       match[slot] = kept_q[slot] && round_q[slot] == pair_round;
     end
     for (int slot = 0; slot < Slots; slot++) begin
@@ -144,9 +144,10 @@ module lsc_dec_ingest_mask
       end
     end
 
-    // Release only when the event frame found its round
+    // Release every frame that is not one to four rounds ahead. Note that
+    // ahead holds the round difference less one, since ~r is -r - 1.
     for (int slot = 0; slot < Slots; slot++) begin
-      release_hit[slot] = pair_valid && pair_found && kept_q[slot] && !age[slot][RoundW-1];
+      release_hit[slot] = pair_valid && kept_q[slot] && ahead[slot][RoundW-1:2] != '0;
     end
   end
 

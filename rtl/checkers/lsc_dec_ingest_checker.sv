@@ -7,6 +7,8 @@ module lsc_dec_ingest_checker
     input logic                   rst_n,
     input logic                   ev_tvalid,
     input logic                   ev_tready,
+    input logic                   ev_tlast,
+    input logic                   skip,
     input logic                   at_header,
     input logic                   frame_end,
     input logic                   layer_start,
@@ -32,6 +34,14 @@ module lsc_dec_ingest_checker
   // Hold beats back only at a header
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !at_header |-> ev_tready)
   else $error("dec ingest: ev_tready low inside a frame");
+
+  // Take no frame while beats are dropped
+  assert property (@(posedge clk) disable iff (!rst_n) skip |-> !at_header && !frame_end)
+  else $error("dec ingest: frame taken while beats are dropped");
+
+  // Drop beats after a frame cut at its 18th beat
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end && !ev_tlast |=> skip)
+  else $error("dec ingest: beats after a cut frame not dropped");
 
   // Take the bank of a layer once, with its header
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -81,6 +91,10 @@ module lsc_dec_ingest_checker
   c_malformed :
   cover property (@(posedge clk) disable iff (!rst_n) frame_end && malformed);
 
+  c_skip_after_cut :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_end && !ev_tlast ##[1:$] skip && ev_tvalid && ev_tready && ev_tlast);
+
   c_mask_drop :
   cover property (@(posedge clk) disable iff (!rst_n) mask_drop);
 
@@ -91,6 +105,8 @@ bind lsc_dec_ingest lsc_dec_ingest_checker u_checker (
     .rst_n      (rst_n),
     .ev_tvalid  (ev_tvalid),
     .ev_tready  (ev_tready),
+    .ev_tlast   (ev_tlast),
+    .skip       (skip_q),
     .at_header  (at_header),
     .frame_end  (frame_end),
     .layer_start(gword.layer_start),
