@@ -86,6 +86,7 @@ module lsc_dec_ingest_tb;
   logic         [WordBits-1:0] plan_beats     [  Frames] [EventFrameBeats];
   int                          plan_length    [  Frames];
   int                          plan_last      [  Frames];
+  int                          plan_tail      [  Frames];
 
   // Graph and operation table stand-ins
   graph_entry_t                graph          [NumSlots];
@@ -145,6 +146,8 @@ module lsc_dec_ingest_tb;
   logic       [WordBits-1:0] mask_beats           [              $];
   logic       [WordBits-1:0] event_beats          [EventFrameBeats];
   int                        event_count;
+  logic                      event_skip;
+  int                        skipped_beats;
 
   task automatic fail(input string text);
     errors++;
@@ -207,14 +210,14 @@ module lsc_dec_ingest_tb;
       end
     end
     foreach (kept[index]) begin
-      round_t age;
-      age = layer.round - kept[index].round;
-      if (age[15]) remaining.push_back(kept[index]);
+      round_t ahead;
+      ahead = kept[index].round - layer.round;
+      if (ahead >= 1 && ahead <= 4) remaining.push_back(kept[index]);
     end
-    if (found) kept = remaining;
+    kept = remaining;
     if (!found) begin
-      layer.mask = prev_mask;
-      layer.lost = 1'b1;
+      layer.mask   = prev_mask;
+      layer.erased = '1;
       count_no_mask++;
     end
     if (layer.lost) layer.erased = '1;
@@ -259,6 +262,7 @@ module lsc_dec_ingest_tb;
       mask_synced = 1'b0;
       mask_beats.delete();
       event_count = 0;
+      event_skip  = 1'b1;
     end else begin
       logic  mask_done;
       kept_t new_mask;
@@ -285,7 +289,8 @@ module lsc_dec_ingest_tb;
 
       // Event beats, with the beat rule checked at every offered beat
       if (ev_tvalid && !ev_tready) begin
-        if (event_count != 0) fail("ev_tready low inside a frame");
+        if (event_skip) fail("ev_tready low while beats are dropped");
+        else if (event_count != 0) fail("ev_tready low inside a frame");
         else if (stored >= StoreLayers) full_holds++;
         else begin
           backlog_holds++;
@@ -293,12 +298,16 @@ module lsc_dec_ingest_tb;
             fail($sformatf("ev_tready low at a header with %0d layers stored", stored));
         end
       end
-      if (ev_tvalid && ev_tready) begin
+      if (ev_tvalid && ev_tready && event_skip) begin
+        skipped_beats++;
+        if (ev_tlast) event_skip = 1'b0;
+      end else if (ev_tvalid && ev_tready) begin
         event_beats[event_count] = ev_tdata;
         event_count++;
         if (ev_tlast || event_count == EventFrameBeats) begin
           if (!(ev_tlast && event_count == EventFrameBeats)) last_malformed_cycle = cycle;
           take_event(event_beats, event_count, ev_tlast);
+          if (!ev_tlast) event_skip = 1'b1;
           event_count = 0;
           if (flush_deferred) begin
             flush_now();
@@ -429,24 +438,33 @@ module lsc_dec_ingest_tb;
     mask_last  = 1'b0;
   endtask
 
-  task automatic send_event(input logic [WordBits-1:0] beats[EventFrameBeats], input int length,
-                            input int last_index, input int gap_percent);
-    for (int index = 0; index < length; index++) begin
-      @(negedge clk);
-      while ($urandom_range(
-          99
-      ) < gap_percent) begin
-        ev_tvalid = 1'b0;
-        @(negedge clk);
-      end
-      ev_tvalid = 1'b1;
-      ev_tdata  = beats[index];
-      ev_tlast  = index == last_index;
-      @(posedge clk);
-      while (!ev_tready) @(posedge clk);
-      #1;
+  task automatic send_beat(input logic [WordBits-1:0] data, input logic last,
+                           input int gap_percent);
+    @(negedge clk);
+    while ($urandom_range(
+        99
+    ) < gap_percent) begin
       ev_tvalid = 1'b0;
-      ev_tlast  = 1'b0;
+      @(negedge clk);
+    end
+    ev_tvalid = 1'b1;
+    ev_tdata  = data;
+    ev_tlast  = last;
+    @(posedge clk);
+    while (!ev_tready) @(posedge clk);
+    #1;
+    ev_tvalid = 1'b0;
+    ev_tlast  = 1'b0;
+  endtask
+
+  // Event frame, and the beats after a cut frame up to its last beat
+  task automatic send_event(input logic [WordBits-1:0] beats[EventFrameBeats], input int length,
+                            input int last_index, input int tail, input int gap_percent);
+    for (int index = 0; index < length; index++) begin
+      send_beat(beats[index], index == last_index, gap_percent);
+    end
+    for (int index = 0; index < tail; index++) begin
+      send_beat({$urandom, $urandom}, index == tail - 1, gap_percent);
     end
   endtask
 
@@ -460,6 +478,8 @@ module lsc_dec_ingest_tb;
     end
   endtask
 
+
+  int stale_beats;
 
   initial begin
     rst_n = 1'b0;
@@ -524,13 +544,18 @@ module lsc_dec_ingest_tb;
       $urandom
     };
 
+    skipped_beats = 0;
     repeat (4) @(negedge clk);
     rst_n   = 1'b1;
     round   = 16'hFFF0;
     session = 8'h11;
 
-    // Stale tail of a mask frame, skipped after reset
+    // Stale tails of a mask frame and an event frame, skipped after reset
     send_mask(16'h1234, '1, 5);
+    stale_beats = $urandom_range(1, EventFrameBeats);
+    for (int index = 0; index < stale_beats; index++) begin
+      send_beat({$urandom, $urandom}, index == stale_beats - 1, 0);
+    end
     $display("ingest_tb: %0d frames", Frames);
     // Draw every frame first
     for (int frame = 0; frame < Frames; frame++) begin
@@ -563,12 +588,15 @@ module lsc_dec_ingest_tb;
       plan_beats[frame][word+2] = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
       plan_length[frame] = EventFrameBeats;
       plan_last[frame] = EventFrameBeats - 1;
+      plan_tail[frame] = 0;
       choice = $urandom_range(99);
       if (choice < 2) begin
         plan_length[frame] = $urandom_range(1, EventFrameBeats - 1);
         plan_last[frame]   = plan_length[frame] - 1;
       end else if (choice < 3) begin
+        // With no tail beats the next frame is dropped up to its last beat
         plan_last[frame] = EventFrameBeats;
+        plan_tail[frame] = $urandom_range(0, 3);
       end
       round = round + 16'd1;
     end
@@ -580,7 +608,7 @@ module lsc_dec_ingest_tb;
         for (int frame = 0; frame < Frames; frame++) begin
           fork
             if (frame + 1 < Frames) send_plan_mask(frame + 1);
-            send_event(plan_beats[frame], plan_length[frame], plan_last[frame],
+            send_event(plan_beats[frame], plan_length[frame], plan_last[frame], plan_tail[frame],
                        frame % 600 < 300 ? 0 : 30);
           join
           if ($urandom_range(99) < 2) begin
@@ -619,6 +647,7 @@ module lsc_dec_ingest_tb;
     $display(
         "ingest_tb: %0d layers checked, %0d mask drops, %0d without mask, %0d malformed, %0d flushes",
         layers_checked, count_drop, count_no_mask, count_malformed, count_flush);
+    $display("ingest_tb: %0d beats dropped after reset and after cut frames", skipped_beats);
     $display(
         "ingest_tb: headers held %0d cycles with the store full, %0d cycles behind short frames",
         full_holds, backlog_holds);
