@@ -69,6 +69,7 @@ package lsc_dec_model_pkg;
     mask_frame_t   kept_masks       [       $];
 
     // Ingest state
+    bit            event_dropping;
     slot_vec_t     running;
     slot_vec_t     previous_mask;
     bit            previous_valid;
@@ -122,6 +123,7 @@ package lsc_dec_model_pkg;
       swap_asym = 0;
       mask_synced = 0;
       kept_masks.delete();
+      event_dropping = 1;
       running = '0;
       previous_mask = '0;
       previous_valid = 0;
@@ -246,9 +248,8 @@ package lsc_dec_model_pkg;
       kept_masks.push_back(frame);
     endfunction
 
-    // Find the kept mask of a round and release every mask of it or earlier
+    // Find the oldest kept mask of a round, then release the kept masks
     function bit pair_mask(round_t round, output slot_vec_t mask);
-      mask_frame_t kept[$];
       bit found;
       found = 0;
       mask  = '0;
@@ -258,11 +259,42 @@ package lsc_dec_model_pkg;
         found = 1;
         break;
       end
-      if (!found) return 0;
-      foreach (kept_masks[i])
-      if (!round_at_or_after(round, kept_masks[i].round)) kept.push_back(kept_masks[i]);
+      release_masks(round);
+      return found;
+    endfunction
+
+    // Release every kept mask whose round is not one of r + 1 to r + 4
+    function void release_masks(round_t round);
+      mask_frame_t kept[$];
+      foreach (kept_masks[i]) begin
+        round_t ahead;
+        ahead = kept_masks[i].round - round;
+        if (ahead >= 16'd1 && ahead <= 16'd4) kept.push_back(kept_masks[i]);
+      end
       kept_masks = kept;
-      return 1;
+    endfunction
+
+    // No kept mask of the round: the previous stored layer's mask, every
+    // word erased, and the layer is not lost
+    function void take_previous_mask(ref stored_layer_t layer);
+      layer.mask   = previous_valid ? previous_mask : '0;
+      layer.erased = '1;
+      count(CntNoMask, CauseFrame);
+    endfunction
+
+    // Drop the beats up to and including the next with ev_tlast high, after a
+    // reset or a frame cut at its 18th beat; returns 1 for a dropped frame.
+    // The testbench delimits frames at ev_tlast or the 18th beat, so a run of
+    // dropped beats comes as one or more frames, the last with raw_last set.
+    function bit drop_event_beats(event_frame_t frame);
+      bit last;
+      last = frame.raw_beats == 0 || frame.raw_last;
+      if (event_dropping) begin
+        event_dropping = !last;
+        return 1;
+      end
+      event_dropping = !last && frame.raw_beats >= EventFrameBeats;
+      return 0;
     endfunction
 
     // Apply a checked swap whose round has come and give the layer's bank
@@ -323,6 +355,7 @@ package lsc_dec_model_pkg;
       stored_layer_t layer;
       bit malformed;
       slot_vec_t mask;
+      if (drop_event_beats(frame)) return;
       malformed = frame.raw_beats != 0 && !(frame.raw_beats == EventFrameBeats && frame.raw_last);
       if (frame.raw_beats != 0) begin
         beat_t beats[$];
@@ -350,12 +383,8 @@ package lsc_dec_model_pkg;
       layer.erased = frame.erased;
       layer.lost = frame.lost || malformed;
       layer_bank(frame.round, layer.bank_valid, layer.bank);
-      if (!pair_mask(frame.round, mask)) begin
-        mask = previous_valid ? previous_mask : '0;
-        layer.lost = 1;
-        count(CntNoMask, CauseFrame);
-      end
-      layer.mask = mask;
+      if (pair_mask(frame.round, mask)) layer.mask = mask;
+      else take_previous_mask(layer);
 
       // Detectors, then store
       form_detectors(layer, frame.events);

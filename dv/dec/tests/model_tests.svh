@@ -26,6 +26,18 @@ module lsc_dec_model_tests;
     model.graph_swap(0, 16'd0);
   endfunction
 
+  // A model whose event input has passed the first ev_tlast after reset
+  function automatic lsc_dec_model new_model();
+    lsc_dec_model model;
+    event_frame_t tail;
+    model = new();
+    tail = '{default: 0};
+    tail.raw_beats = 1;
+    tail.raw_last = 1;
+    model.event_frame(tail);
+    return model;
+  endfunction
+
   // Feed one round of the error source to the model
   function automatic void feed_round(lsc_dec_model model, lsc_dec_errors source);
     mask_frame_t  mask;
@@ -101,7 +113,7 @@ module lsc_dec_model_tests;
     void'(tile.add_seam(1, 2, SeamXX, 2, 800));
     tile.build();
     source = new(tile, seed);
-    model  = new();
+    model  = new_model();
     load_tile(model, tile);
     void'(model.ctrl_write(commit, buffer));
     model.op_write(8'd1, 5'd1, 1'b1);
@@ -195,7 +207,7 @@ module lsc_dec_model_tests;
       if (m >= tile.mechanisms.size() && !tile.used[m-tile.mechanisms.size()]) continue;
       if (only >= 0 && only != m) continue;
       source = new(tile, m + 1);
-      model = new();
+      model = new_model();
       model.verbose = verbose;
       load_tile(model, tile);
       void'(model.ctrl_write(commit, buffer));
@@ -279,7 +291,7 @@ module lsc_dec_model_tests;
         lsc_dec_model  model;
         int            errors_before;
         source = new(tile, first * 1000 + second + 1);
-        model  = new();
+        model  = new_model();
         load_tile(model, tile);
         void'(model.ctrl_write(commit, buffer));
         model.op_write(8'd1, 5'd1, 1'b1);
@@ -324,29 +336,59 @@ module lsc_dec_model_tests;
     for (int r = 0; r < 6; r++) model.mask_frame(make_mask_frame(16'(r), '1));
     check(model.kept_masks.size() == 4 && model.counters[CntMaskDrop] == 1, "rules: mask keeping");
 
-    // Frame of round 3 releases rounds 1 to 3
+    // First event frame after reset is dropped and counts nothing
     frame = '{default: 0};
     frame.round = 16'd3;
     model.event_frame(frame);
+    check(model.kept_masks.size() == 4 && model.counters[CntLayers] == 0, "rules: first frame");
+
+    // Frame of round 3 pairs and releases rounds 1 to 3
+    model.event_frame(frame);
     check(model.kept_masks.size() == 1 && model.counters[CntNoMask] == 0, "rules: pairing");
 
-    // Round 5 has no mask, round 7 is a gap
+    // Round 5 has no mask: the previous mask, every word erased, not lost
     frame.round = 16'd4;
     model.event_frame(frame);
     frame.round = 16'd5;
+    frame.events[3] = 1'b1;
     model.event_frame(frame);
-    check(model.counters[CntNoMask] == 1, "rules: no mask");
-    frame.round = 16'd7;
+    check(model.counters[CntNoMask] == 1 && model.causes[CauseFrame], "rules: no mask");
+    check(
+        !model.store[$].lost && model.store[$].erased == '1 && model.store[$].mask == '1 &&
+          model.running[3],
+        "rules: layer without a mask");
+
+    // Unpaired frame of round 6 releases a mask of round 40, keeps round 8
+    model.mask_frame(make_mask_frame(16'd8, '1));
+    model.mask_frame(make_mask_frame(16'd40, '1));
+    frame.round  = 16'd6;
+    frame.events = '0;
+    model.event_frame(frame);
+    check(model.kept_masks.size() == 1 && model.kept_masks[0].round == 16'd8,
+          "rules: release outside the next four rounds");
+
+    // Round 8 is a gap
+    frame.round = 16'd8;
     model.event_frame(frame);
     check(model.counters[CntFlush] == 1 && model.causes[CauseFlush], "rules: gap");
 
-    // Malformed frame is stored as lost
-    frame.round = 16'd8;
+    // Malformed frames are stored as lost; after a cut at the 18th beat the
+    // beats up to ev_tlast are dropped
+    frame.round = 16'd9;
     frame.raw_beats = 5;
     frame.raw[0] = event_header(frame);
     frame.raw_last = 1;
     model.event_frame(frame);
-    check(model.counters[CntMalformed] == 1, "rules: malformed");
+    check(model.counters[CntMalformed] == 1 && model.store[$].lost, "rules: malformed");
+    frame.round = 16'd10;
+    frame.raw_beats = EventFrameBeats;
+    frame.raw[0] = event_header(frame);
+    frame.raw_last = 0;
+    model.event_frame(frame);
+    frame.raw_beats = 3;
+    frame.raw_last  = 1;
+    model.event_frame(frame);
+    check(model.counters[CntMalformed] == 2 && model.counters[CntLayers] == 7, "rules: long frame");
 
     // Asymmetric listing, refused write, seam 0 record
     entry = '0;
@@ -358,7 +400,7 @@ module lsc_dec_model_tests;
     check(model.counters[CntAsym] == 1, "rules: asymmetric listing");
     check(model.graph_write(1, 10'd4, entry) && model.counters[CntGraphRefused] == 1,
           "rules: refused write");
-    frame.round = 16'd9;
+    frame.round = 16'd11;
     frame.raw_beats = 0;
     frame.parity = 4'b0001;
     frame.op[0] = 8'd9;
@@ -390,7 +432,7 @@ module lsc_dec_model_tests;
     void'(tile.add_seam(1, 2, SeamXX, 2, 800));
     tile.build();
     source = new(tile, seed);
-    model  = new();
+    model  = new_model();
     load_tile(model, tile);
     void'(model.ctrl_write(commit, buffer));
     model.op_write(8'd1, 5'd1, 1'b1);
@@ -444,7 +486,7 @@ module lsc_dec_model_tests;
     for (int p = 0; p < 4; p++) void'(tile.add_patch(15, 224 * p));
     tile.build();
     source = new(tile, seed);
-    model  = new();
+    model  = new_model();
     load_tile(model, tile);
     void'(model.ctrl_write(16, 16));
     model.mask_frame(make_mask_frame(16'hFFFF, '0));
@@ -489,7 +531,7 @@ module lsc_dec_model_tests;
     for (int p = 0; p < 4; p++) void'(tile.add_patch(15, 224 * p));
     tile.build();
     source = new(tile, seed);
-    model  = new();
+    model  = new_model();
     load_tile(model, tile);
     void'(model.ctrl_write(15, 15));
     model.mask_frame(make_mask_frame(16'hFFFF, '0));
