@@ -1,0 +1,226 @@
+// Event frames without a mask, mask release, and dropped event beats
+
+// Fail unless a counter reads the value that the stimulus was built to give
+task automatic expect_counter(logic [11:0] addr, int unsigned expected);
+  logic [31:0] data;
+  reg_read(addr, data);
+  if (data !== expected)
+    fail($sformatf("%s reads %0d, the stimulus gives %0d", reg_name(addr), data, expected));
+endtask
+
+// Fail on any record of an operation ID that no sent header listed
+task automatic check_record_ids(bit listed[int]);
+  foreach (record_log[index])
+    if (!listed.exists(int'(record_log[index][7:0])))
+      fail($sformatf(
+           "record %0d is for op %0d, which no header listed", index, record_log[index][7:0]));
+endtask
+
+// Memory of a distance-5 and a distance-7 patch whose data errors all fall
+// early, so that their stabilizers read 1 from then on; three later rounds
+// lose their mask frames and one of them lists an operation
+task automatic no_mask_run();
+  round_t first_round;
+  int last_error;
+  int count;
+  int quiet_from;
+  first_round = 16'h0100;
+  count = 72;
+  last_error = 'h100 + 5;
+  listings.push_back('{round: 'h100 + 24, ctx: 0, id: 50, seam: 0, opens: 1'b0});
+  listings.push_back('{round: 'h100 + 30, ctx: 1, id: 51, seam: 0, opens: 1'b0});
+  listings.push_back('{round: 'h100 + 40, ctx: 2, id: 52, seam: 0, opens: 1'b0});
+  setup_tile('{5, 7}, no_seams, no_seams, no_kinds, first_round, 4, 4);
+  foreach (patch_distance[patch])
+    for (int error = 0; error < (patch_distance[patch] - 1) / 2; error++)
+      injections.push_back('{round: 'h100 + 3 + error, kind: 0, index: pick_mechanism(patch)});
+  build_plan(first_round, count);
+  note($sformatf(
+       "%0d data errors up to round %0h, then no mask frame for rounds %0h, %0h and %0h",
+       injections.size(),
+       last_error,
+       'h100 + 24,
+       'h100 + 25,
+       'h100 + 40
+       ));
+  plan[24].send_mask = 1'b0;
+  plan[25].send_mask = 1'b0;
+  plan[40].send_mask = 1'b0;
+  stream_plan();
+  finish_run();
+  expect_counter(RegCntNoMask, 3);
+  compare_truth(1);
+
+  // Check that no frame beat after the errors' windows flips anything
+  quiet_from = last_error + 4 + 1;
+  foreach (frame_log[index])
+    if (int'(frame_log[index][15:0]) >= quiet_from && frame_log[index][31:16] != '0)
+      fail($sformatf(
+           "frame beat of round %0h flips %04h, after the last error in round %0h",
+           frame_log[index][15:0],
+           frame_log[index][31:16],
+           last_error
+           ));
+endtask
+
+// Mask frames of four rounds sent ahead and never used, then a session
+// whose rounds restart far below them
+task automatic stale_masks_run();
+  int first_count;
+  int second_count;
+  first_count  = 40;
+  second_count = 60;
+  setup_tile('{5, 5}, no_seams, no_seams, no_kinds, 16'h2000, 4, 4);
+  build_plan(16'h2000, first_count);
+  note("first session from round 2000 with no errors");
+  stream_plan(0, first_count);
+  note("mask frames of rounds 2028 to 202b, kept");
+  for (int index = 0; index < MaskKeep; index++)
+    put_mask_frame(make_mask_frame(16'h2000 + 16'(first_count + index), graph.all_patches_mask()));
+  mask_bfm.wait_idle();
+  wait_cycles(64);
+  check_counters(1);
+  expect_counter(RegCntMaskDrop, 0);
+
+  // Second session from round 0x0010, its errors well clear of its ends
+  session = 8'hC3;
+  errors.restart();
+  foreach (patch_distance[patch]) begin
+    injections.push_back('{round: 'h10 + 8, kind: 0, index: pick_mechanism(patch)});
+    injections.push_back('{round: 'h10 + 30, kind: 1, index: pick_slot(patch)});
+  end
+  build_plan(16'h0010, second_count);
+  note("second session from round 0010: its first mask frame meets four kept ones");
+  put_mask_frame(plan[first_count].mask);
+  mask_bfm.wait_idle();
+  wait_cycles(8);
+  put_event_frame(plan[first_count].frame, EventFrameBeats, EventFrameBeats - 1);
+  event_bfm.wait_idle();
+  wait_cycles(64);
+  check_counters(1);
+  expect_counter(RegCntMaskDrop, 1);
+  expect_counter(RegCntNoMask, 1);
+  note("the rest of the second session, every round with its mask frame");
+  stream_plan(first_count + 1);
+  finish_run();
+  expect_counter(RegCntMaskDrop, 1);
+  expect_counter(RegCntNoMask, 1);
+  expect_counter(RegCntFlush, 1);
+  compare_truth(1);
+endtask
+
+// Event beats that would list operations 0x90 to 0xC0 if taken as a header
+function automatic event_frame_t header_like_events(event_frame_t frame);
+  for (int word = 0; word < NumWords; word++) begin
+    frame.events[WordBits*word+:WordBits] = {
+      8'h77, 8'hC0 + 8'(word), 8'hB0, 8'hA0, 8'h90, 4'hF, 4'h0, 16'h1234 + 16'(word)
+    };
+  end
+  return frame;
+endfunction
+
+// Reset of the decoder after the seventh beat of an event frame; the tail
+// comes after the reset and must be dropped
+task automatic reset_in_frame_run();
+  int reset_index;
+  longint sent_before;
+  event_frame_t frame;
+  bit listed[int];
+  reset_index = 24;
+  surgeries.push_back(make_surgery(0, 'h48, 'h4C, 0, 30, 31));
+  surgeries.push_back(make_surgery(0, 'h60, 'h64, 1, 32, 33));
+  listings.push_back('{round: 'h40 + reset_index, ctx: 2, id: 40, seam: 1, opens: 1'b0});
+  stream_setup(4, 4, 80);
+  foreach (plan[index])
+    for (int ctx = 0; ctx < NumCtx; ctx++)
+      if (plan[index].frame.parity[ctx]) listed[int'(plan[index].frame.op[ctx])] = 1;
+  stream_plan(0, reset_index);
+
+  // Send the frame and reset after its seventh beat
+  frame = header_like_events(plan[reset_index].frame);
+  sent_before = event_bfm.beats_sent;
+  put_event_frame(frame, EventFrameBeats, EventFrameBeats - 1);
+  while (event_bfm.beats_sent < sent_before + 7) @(posedge clk);
+  note("seven beats of the event frame of round 58 taken, resetting the decoder");
+  reset_dut(5);
+  event_bfm.wait_idle();
+  wait_cycles(16);
+  note($sformatf(
+       "%0d beats of the tail taken after the reset", event_bfm.beats_sent - sent_before - 7));
+  expect_counter(RegCntLayers, 0);
+  expect_counter(RegCntMalformed, 0);
+  reg_check(RegStatus, 32'h0, 32'h0000_007F);
+  check_counters(1);
+
+  // Load the graph and table again, and end the mask monitor's first frame
+  note("loading the graph again, then the rounds from 59 on");
+  set_ctrl(4, 4);
+  load_graph(0);
+  swap_graph(0, plan[reset_index+1].frame.round);
+  load_op_table();
+  mask_bfm.put_beat(64'h0, 1'b1);
+  mask_bfm.wait_idle();
+  stream_plan(reset_index + 1);
+  finish_run();
+  expect_counter(RegCntNoMask, 0);
+  check_record_ids(listed);
+  foreach (record_log[index])
+    if (record_log[index][7:0] == 8'd40)
+      fail("the operation of the frame cut by the reset has a record");
+endtask
+
+// Frames of 19 beats and more, and a frame cut at its 18th beat whose tlast
+// comes in the next frame
+task automatic long_frames_run();
+  bit listed[int];
+  for (int round = 'h44; round < 'h40 + 44; round += 2)
+    listings.push_back('{round: round, ctx: round % 4, id: round, seam: 1, opens: 1'b0});
+  stream_setup(4, 4, 48);
+  note("frames of 19, 20 and 40 beats, and one of 18 beats with no tlast");
+  plan[6].event_beats  = 19;
+  plan[6].event_last   = 18;
+  plan[12].event_beats = 20;
+  plan[12].event_last  = 19;
+  plan[18].event_beats = 40;
+  plan[18].event_last  = 39;
+  plan[26].event_last  = 99;
+  foreach (plan[index])
+    for (int ctx = 0; ctx < NumCtx; ctx++)
+      if (plan[index].frame.parity[ctx]) listed[int'(plan[index].frame.op[ctx])] = 1;
+
+  stream_plan(0, 8);
+  check_counters(1);
+  expect_counter(RegCntMalformed, 1);
+  stream_plan(8, 20);
+  check_counters(1);
+  expect_counter(RegCntMalformed, 3);
+  note("the frame after the one with no tlast is dropped up to its tlast");
+  stream_plan(20, 28);
+  check_counters(1);
+  expect_counter(RegCntMalformed, 4);
+  stream_plan(28);
+  finish_run();
+  expect_counter(RegCntMalformed, 4);
+  expect_counter(RegCntFlush, 1);
+  check_record_ids(listed);
+endtask
+
+`LSC_DEC_TEST("no_mask_nonzero_results",
+              begin
+  no_mask_run();
+end)
+
+`LSC_DEC_TEST("stale_masks_after_round_restart",
+              begin
+  stale_masks_run();
+end)
+
+`LSC_DEC_TEST("reset_in_event_frame",
+              begin
+  reset_in_frame_run();
+end)
+
+`LSC_DEC_TEST("long_event_frames",
+              begin
+  long_frames_run();
+end)
