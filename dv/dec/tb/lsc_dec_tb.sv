@@ -247,6 +247,7 @@ module lsc_dec_tb;
   `include "review_tests.svh"
   `include "target_tests.svh"
   `include "closure_tests.svh"
+  `include "ingest_rule_tests.svh"
 
   initial begin
 `ifdef VERILATOR
