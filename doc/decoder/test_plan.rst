@@ -259,3 +259,54 @@ without its fix.
    * - An erased word zeroes both time edges of its vertex
      - ``erased_word_edge_up``
      - Records and frame equal to the model next to erased words
+
+Ingest rules
+============
+
+These tests cover the rules for an event frame with no mask frame, the
+release of kept mask frames, and the event beats that the input drops after a
+reset or a frame cut at its 18th beat. The model applies each rule to the
+frames as the testbench delimits them at ``ev_tlast`` or the 18th beat, so a
+run of dropped beats reaches it as one or more frames, the last of which ends
+with ``ev_tlast``. Note that the first event frame of every test is dropped,
+because the input drops the beats up to the first ``ev_tlast`` after reset.
+``event_without_mask``, ``unpaired_frame_keeps_masks`` and
+``malformed_event_frames`` take their expectations from the model and follow
+these rules too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - What it checks
+     - Specification rule
+   * - ``no_mask_nonzero_results``
+     - Memory on a distance-5 and a distance-7 patch whose data errors all
+       fall in rounds 3 to 5, so that their stabilizers read 1 from then on,
+       and no mask frame for rounds 24, 25 and 40 (one with an operation
+       listed). Records and frame beats equal the model's and the truth,
+       no frame beat after the errors' commit step flips anything, and
+       ``CNT_NO_MASK`` reads 3.
+     - Event frames, Detectors
+   * - ``stale_masks_after_round_restart``
+     - Four mask frames kept for rounds 0x2028 to 0x202B, then a new session
+       from round 0x0010. Its first mask frame is dropped and its first
+       event frame has no mask, but it releases the four, so that every later
+       round pairs. ``CNT_MASK_DROP``, ``CNT_NO_MASK`` and ``CNT_FLUSH`` read
+       1, and the frame flips equal the truth.
+     - Mask frames, Gaps and sessions
+   * - ``reset_in_event_frame``
+     - A reset of the decoder after the seventh beat of an event frame whose
+       event beats would list operations if taken as a header. The 11 beats
+       of the tail are dropped without being counted, no record names an
+       operation that no header listed or the operation of the cut frame, and
+       the next frame starts window 0 with its mask frame paired.
+     - Reset, Gaps and sessions
+   * - ``long_event_frames``
+     - Frames of 19, 20 and 40 beats, each stored as one lost layer with the
+       rest dropped, and a frame of 18 beats with no ``ev_tlast``, after
+       which the next frame is dropped whole and the one after it flushes as
+       a gap. ``CNT_MALFORMED`` is compared after each group, and no record
+       names an operation that no header listed.
+     - Event frames, Gaps and sessions
