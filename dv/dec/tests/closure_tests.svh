@@ -89,7 +89,9 @@ end)
 
 // Write GRAPH_SWAP at a different offset from each event frame, so that a
 // write meets the cycle in which a header is taken. The named round lies far
-// ahead, so no swap applies and each request replaces the last.
+// ahead, so no swap applies and each request replaces the last. The writes
+// start after the second event frame, because the input drops the first one
+// after reset and the second takes the swap to bank 0.
 `LSC_DEC_TEST("closure_swap_at_header",
               begin
   round_t far_round;
@@ -103,9 +105,9 @@ end)
     if (slot < plan.size()) put_mask_frame(plan[slot].mask);
     if (slot > 0)
       fork
-        if (slot > 1 && slot < plan.size()) reg_write(RegGraphSwap, {15'h0, 1'b1, far_round});
+        if (slot > 2 && slot < plan.size()) reg_write(RegGraphSwap, {15'h0, 1'b1, far_round});
         begin
-          if (slot > 1) wait_cycles((slot - 2) % 6);
+          if (slot > 2) wait_cycles((slot - 3) % 6);
           plan_event_cycle.push_back(cycle);
           put_event_frame(plan[slot-1].frame, plan[slot-1].event_beats, plan[slot-1].event_last);
         end

@@ -134,10 +134,22 @@ task automatic latency_run(int commit, int buffer);
   worst_slack = 64'h7FFF_FFFF_FFFF_FFFF;
   late = 0;
   checked = 0;
-  for (int index = 0; index < record_log.size() && index < plan_event_cycle.size(); index++) begin
-    deadline = plan_event_cycle[index] + 64 * (commit + buffer + commit + 1);
+  // Find each record's event frame by its operation, because the input drops
+  // the first event frame after reset
+  for (int index = 0; index < record_log.size(); index++) begin
+    int frame;
+    frame = -1;
+    foreach (listings[listing])
+    if (listings[listing].id == int'(record_log[index][7:0]))
+      frame = listings[listing].round - 'h10;
+    if (frame < 0 || frame >= plan_event_cycle.size()) begin
+      fail($sformatf(
+           "record %0d names op %0d, which no event frame listed", index, record_log[index][7:0]));
+      continue;
+    end
+    deadline = plan_event_cycle[frame] + 64 * (commit + buffer + commit + 1);
     // Rounds in the last window wait for the flush, so they are left out
-    if (index + commit + buffer + 1 >= rounds) break;
+    if (frame + commit + buffer + 1 >= rounds) break;
     checked++;
     if (deadline - record_log_cycle[index] < worst_slack)
       worst_slack = deadline - record_log_cycle[index];
