@@ -284,10 +284,10 @@ these rules too.
    * - ``no_mask_nonzero_results``
      - Memory on a distance-5 and a distance-7 patch whose data errors all
        fall in rounds 3 to 5, so that their stabilizers read 1 from then on,
-       and no mask frame for rounds 24, 25 and 40 (one with an operation
-       listed). Records and frame beats equal the model's and the truth,
-       no frame beat after the errors' commit step flips anything, and
-       ``CNT_NO_MASK`` reads 3.
+       and no mask frame for rounds 24, 25, 40 and 50 (one with an operation
+       listed, and round 50 also lost). Records and frame beats equal the
+       model's and the truth, no frame beat after the errors' commit step
+       flips anything, and ``CNT_NO_MASK`` reads 4.
      - Event frames, Detectors
    * - ``stale_masks_after_round_restart``
      - Four mask frames kept for rounds 0x2028 to 0x202B, then a new session
@@ -296,6 +296,12 @@ these rules too.
        round pairs. ``CNT_MASK_DROP``, ``CNT_NO_MASK`` and ``CNT_FLUSH`` read
        1, and the frame flips equal the truth.
      - Mask frames, Gaps and sessions
+   * - ``mask_release_window``
+     - Mask frames of rounds 0xFFFE, 0x0000, 0x0002 and 0x0003 kept. The event
+       frame of 0xFFFE pairs and releases 0x0003, five rounds ahead, so that
+       the frames of 0xFFFF and 0x0003 have no mask and those of 0x0000 to
+       0x0002 pair. ``CNT_NO_MASK`` is compared after each step.
+     - Mask frames
    * - ``reset_in_event_frame``
      - A reset of the decoder after the seventh beat of an event frame whose
        event beats would list operations if taken as a header. The 11 beats

@@ -17,8 +17,8 @@ task automatic check_record_ids(bit listed[int]);
 endtask
 
 // Memory of a distance-5 and a distance-7 patch whose data errors all fall
-// early, so that their stabilizers read 1 from then on; three later rounds
-// lose their mask frames and one of them lists an operation
+// early, so that their stabilizers read 1 from then on; four later rounds
+// lose their mask frames, one of them lists an operation and one is lost
 task automatic no_mask_run();
   round_t first_round;
   int last_error;
@@ -30,6 +30,7 @@ task automatic no_mask_run();
   listings.push_back('{round: 'h100 + 24, ctx: 0, id: 50, seam: 0, opens: 1'b0});
   listings.push_back('{round: 'h100 + 30, ctx: 1, id: 51, seam: 0, opens: 1'b0});
   listings.push_back('{round: 'h100 + 40, ctx: 2, id: 52, seam: 0, opens: 1'b0});
+  injections.push_back('{round: 'h100 + 50, kind: 3, index: 0});
   setup_tile('{5, 7}, no_seams, no_seams, no_kinds, first_round, 4, 4);
   foreach (patch_distance[patch])
     for (int error = 0; error < (patch_distance[patch] - 1) / 2; error++)
@@ -46,9 +47,11 @@ task automatic no_mask_run();
   plan[24].send_mask = 1'b0;
   plan[25].send_mask = 1'b0;
   plan[40].send_mask = 1'b0;
+  note("round 132 is lost and has no mask frame either");
+  plan[50].send_mask = 1'b0;
   stream_plan();
   finish_run();
-  expect_counter(RegCntNoMask, 3);
+  expect_counter(RegCntNoMask, 4);
   compare_truth(1);
 
   // Check that no frame beat after the errors' windows flips anything
@@ -118,6 +121,66 @@ function automatic event_frame_t header_like_events(event_frame_t frame);
   end
   return frame;
 endfunction
+
+// Send the event frame of plan entry index alone and wait a round
+task automatic event_frame_alone(int index);
+  put_event_frame(plan[index].frame, EventFrameBeats, EventFrameBeats - 1);
+  event_bfm.wait_idle();
+  wait_cycles(64);
+endtask
+
+// Mask frames kept for the next rounds across the wrap of round numbers:
+// the event frame of round fffe pairs, keeps rounds 0000 and 0002 (two and
+// four ahead) and releases round 0003 (five ahead)
+task automatic release_window_run();
+  int index;
+  int count;
+  index = 14;
+  count = 48;
+  setup_tile('{5, 5}, '{0}, '{1}, '{SeamZZ}, 16'hFFF0, 4, 4);
+  foreach (patch_distance[patch]) begin
+    injections.push_back('{round: int'(round_t'(16'hFFF0 + 16'd6)), kind: 0,
+                         index: pick_mechanism(patch)});
+    injections.push_back('{round: int'(round_t'(16'hFFF0 + 16'd30)), kind: 1,
+                         index: pick_slot(patch)});
+  end
+  build_plan(16'hFFF0, count);
+  stream_plan(0, index);
+
+  note("mask frames of rounds fffe, 0000, 0002 and 0003 kept");
+  put_mask_frame(plan[index].mask);
+  put_mask_frame(plan[index+2].mask);
+  put_mask_frame(plan[index+4].mask);
+  put_mask_frame(plan[index+5].mask);
+  mask_bfm.wait_idle();
+  wait_cycles(8);
+  expect_counter(RegCntMaskDrop, 0);
+
+  note("round fffe pairs, round ffff has no mask frame");
+  event_frame_alone(index);
+  expect_counter(RegCntNoMask, 0);
+  event_frame_alone(index + 1);
+  check_counters(1);
+  expect_counter(RegCntNoMask, 1);
+
+  note("rounds 0000 to 0002 pair, round 0003 was released");
+  put_mask_frame(plan[index+3].mask);
+  mask_bfm.wait_idle();
+  event_frame_alone(index + 2);
+  event_frame_alone(index + 3);
+  event_frame_alone(index + 4);
+  check_counters(1);
+  expect_counter(RegCntNoMask, 1);
+  event_frame_alone(index + 5);
+  check_counters(1);
+  expect_counter(RegCntNoMask, 2);
+  stream_plan(index + 6);
+  finish_run();
+  expect_counter(RegCntNoMask, 2);
+  expect_counter(RegCntMaskDrop, 0);
+  expect_counter(RegCntFlush, 0);
+  compare_truth(1);
+endtask
 
 // Reset of the decoder after the seventh beat of an event frame; the tail
 // comes after the reset and must be dropped
@@ -213,6 +276,11 @@ end)
 `LSC_DEC_TEST("stale_masks_after_round_restart",
               begin
   stale_masks_run();
+end)
+
+`LSC_DEC_TEST("mask_release_window",
+              begin
+  release_window_run();
 end)
 
 `LSC_DEC_TEST("reset_in_event_frame",
