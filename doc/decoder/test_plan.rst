@@ -316,3 +316,49 @@ these rules too.
        a gap. ``CNT_MALFORMED`` is compared after each group, and no record
        names an operation that no header listed.
      - Event frames, Gaps and sessions
+
+Targets
+=======
+
+The target tests print their figures at the end of the run, and a target that
+is missed fails its test, which then stands in ``dv/dec/tests/known_issues.list``
+with its figures. The figures below were measured by ``make test BLOCK=dec``,
+seed 1, and were the same in the simulator and in Verilator except where two
+are given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 30 15
+
+   * - Target
+     - Required
+     - Measured
+     - Test
+   * - Worst window decode (``MAX_DECODE``), four distance-15 patches, 0.1%
+       noise, ``C = B = 15``
+     - at most ``C`` x 64 = 960 cycles
+     - 8,009 cycles for the first window, 198,399 over 20,000 rounds (missed)
+     - ``keeps_up``
+   * - ``ev_tready`` never held, same run
+     - 0 cycles
+     - held in 1,259,704 cycles, first 4,097 cycles into the stream; 964 of
+       20,000 event frames taken by the last round (missed)
+     - ``keeps_up``
+   * - Record latency, no backlog, frames every 64 cycles
+     - by the end of round ``r + W + C + 1``
+     - met at ``C = B = 4`` (14 and 38 cycles to spare), ``C = B = 15`` (624,
+       573) and ``C = B = 16`` (635); missed at ``C = 1``, ``B = 0``, where a
+       window takes 299 (247) cycles against one round and 18 (19) of 118
+       records are late
+     - ``record_latency``, ``record_latency_c15_b15``,
+       ``record_latency_c16_b16``, ``record_latency_c1_b0``
+   * - Agreement with the injected errors where the weight per patch and window
+       is at most (d-1)/2
+     - every record and the total frame flips
+     - agree in every such test
+     - ``memory_d3_quiet``, ``memory_mixed_sparse``, ``memory_weight_bound``,
+       ``merge_split_zz``, ``merge_split_xx``, ``merge_split_zz_d9``,
+       ``merge_split_xx_d7``, ``lost_round_quiet_memory``,
+       ``patch_prepared_again``, ``patch_prepared_again_late_errors``,
+       ``remerge_after_split_zz``, ``remerge_after_split_xx``,
+       ``context_moves_between_seams``
