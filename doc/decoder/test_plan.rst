@@ -243,7 +243,10 @@ without its fix.
    * - A slot with ``FRESH`` clear enters the mask again after a measure, and
        two data errors before its first measured round leave one defect
      - ``patch_prepared_again``, ``patch_prepared_again_late_errors``
-     - Records and frame equal to the truth for the weight-2 error
+     - A boundary edge with a label and the spatial edge next to it, both in
+       the round in which the patch enters the mask again (one round later in
+       the second test), leave one defect; the frame must equal the truth,
+       which a time edge down to the boundary would break
    * - A merge that starts in the round after a split on the same seam
      - ``remerge_after_split_zz``, ``remerge_after_split_xx``
      - Every merge and split outcome equal to the truth

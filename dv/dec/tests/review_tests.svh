@@ -15,18 +15,50 @@ end)
 
 // A patch measured out and prepared again, with two data errors before its
 // first measured round; the slots have FRESH clear
+// Find two data errors on a patch that leave one defect: the boundary edge of
+// a slot with an observable label, and a spatial edge from that slot to a
+// neighbor, which is then the only slot flipped an odd number of times
+function automatic bit boundary_chain(int patch, output int boundary, output int spatial);
+  foreach (graph.mechanisms[first])
+  if (graph.mechanisms[first].patch == patch && !graph.mechanisms[first].spatial
+      && graph.mechanisms[first].seam < 0 && graph.mechanisms[first].label.present)
+    foreach (graph.mechanisms[second])
+    if (graph.mechanisms[second].patch == patch && graph.mechanisms[second].spatial
+        && graph.mechanisms[second].seam < 0
+        && (graph.mechanisms[second].slot_a == graph.mechanisms[first].slot_a
+            || graph.mechanisms[second].slot_b == graph.mechanisms[first].slot_a)) begin
+      boundary = first;
+      spatial  = second;
+      return 1'b1;
+    end
+  return 1'b0;
+endfunction
+
 task automatic prepared_again(int error_round_offset);
   int re_entry;
+  int boundary;
+  int spatial;
+  int defects;
   re_entry = 'h30;
   patch_gaps.push_back('{patch: 0, first: 'h2A, last: re_entry - 1});
   setup_tile('{5, 5}, no_seams, no_seams, no_kinds, 16'h0010, 4, 4);
-  repeat (2)
-    injections.push_back('{round: re_entry + error_round_offset, kind: 0,
-                         index: pick_mechanism(0)});
+  if (!boundary_chain(0, boundary, spatial)) fail("no boundary chain of two errors on patch 0");
+  note($sformatf(
+       "data errors on mechanisms %0d and %0d in round %0h",
+       boundary,
+       spatial,
+       re_entry + error_round_offset
+       ));
+  injections.push_back('{round: re_entry + error_round_offset, kind: 0, index: boundary});
+  injections.push_back('{round: re_entry + error_round_offset, kind: 0, index: spatial});
   build_plan(16'h0010, 64);
   stream_plan();
   finish_run();
   compare_truth(1);
+  defects = 0;
+  foreach (model.windows[index]) defects += model.windows[index].defects;
+  note($sformatf("%0d defects over %0d windows", defects, model.windows.size()));
+  if (defects == 0) fail("the errors left no defect, so the case was not reached");
 endtask
 
 `LSC_DEC_TEST("patch_prepared_again",
