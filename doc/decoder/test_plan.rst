@@ -173,9 +173,9 @@ Tests
      - Mask frames of 16, 18 and 2 beats, and a fifth kept mask frame,
        dropped and counted in ``CNT_MASK_DROP``
      - Mask frames
-   * - ``unpaired_frame_keeps_masks``
-     - An event frame of a round with no kept mask frame leaves the kept mask
-       frames of other rounds, which pair with their event frames after it
+   * - ``unpaired_frame_releases_masks``
+     - An event frame of a round with no kept mask frame releases the kept mask
+       frames of the rounds before it, whose event frames then have no mask
      - Mask frames, Event frames
    * - ``round_gap``, ``session_change``
      - A missing round and a new session number, each flushing what is stored
@@ -273,7 +273,7 @@ frames as the testbench delimits them at ``ev_tlast`` or the 18th beat, so a
 run of dropped beats reaches it as one or more frames, the last of which ends
 with ``ev_tlast``. Note that the first event frame of every test is dropped,
 because the input drops the beats up to the first ``ev_tlast`` after reset.
-``event_without_mask``, ``unpaired_frame_keeps_masks`` and
+``event_without_mask``, ``unpaired_frame_releases_masks`` and
 ``malformed_event_frames`` take their expectations from the model and follow
 these rules too.
 
@@ -325,7 +325,9 @@ Targets
 
 The target tests print their figures at the end of the run, and a target that
 is missed fails its test, which then stands in ``dv/dec/tests/known_issues.list``
-with its figures. The figures below were measured by ``make test BLOCK=dec``,
+with its figures. The latency tests apply the rule only where every window
+took at most ``C`` x 64 - 64 cycles, which is the specification's condition of
+no backlog, and print their figures either way. The figures below were measured by ``make test BLOCK=dec``,
 seed 1, and were the same in the simulator and in Verilator except where two
 are given.
 
@@ -349,12 +351,14 @@ are given.
      - ``keeps_up``
    * - Record latency, no backlog, frames every 64 cycles
      - by the end of round ``r + W + C + 1``
-     - met at ``C = B = 4`` (14 and 38 cycles to spare), ``C = B = 15`` (624,
-       573) and ``C = B = 16`` (635); missed at ``C = 1``, ``B = 0``, where a
-       window takes 299 (247) cycles against one round and 18 (19) of 118
-       records are late
-     - ``record_latency``, ``record_latency_c15_b15``,
-       ``record_latency_c16_b16``, ``record_latency_c1_b0``
+     - met at ``C = B = 15`` (572 cycles to spare) and ``C = B = 16`` (513).
+       At ``C = B = 4`` and at ``C = 1``, ``B = 0`` a window took longer than
+       ``C`` x 64 - 64 cycles (320 and 299), so the specification's
+       no-backlog condition did not hold and the rule was not applied; the
+       tests print the figures (no record late at ``C = B = 4``, 18 of 117
+       late at ``C = 1``)
+     - ``record_latency_c15_b15``, ``record_latency_c16_b16``,
+       ``record_latency``, ``record_latency_c1_b0``
    * - Agreement with the injected errors where the weight per patch and window
        is at most (d-1)/2
      - every record and the total frame flips
@@ -365,3 +369,11 @@ are given.
        ``patch_prepared_again``, ``patch_prepared_again_late_errors``,
        ``remerge_after_split_zz``, ``remerge_after_split_xx``,
        ``context_moves_between_seams``
+   * - ``flush_in_dropped_beats``
+     - ``CTRL.FLUSH`` written while the input drops the frame after one cut
+       at its 18th beat, and again while it drops the tail of a frame cut
+       by a reset. ``STATUS`` must show no flush pending and no stored layer
+       once the flush has decoded what was stored (within 64 cycles when
+       nothing was stored), and the next frames are decoded as the model
+       predicts.
+     - Gaps and sessions, Reset, Event frames

@@ -268,6 +268,79 @@ task automatic long_frames_run();
   check_record_ids(listed);
 endtask
 
+// Write CTRL.FLUSH once the input has taken a few beats of a frame
+task automatic flush_after_beats(int beats);
+  longint sent_before;
+  sent_before = event_bfm.beats_sent;
+  while (event_bfm.beats_sent < sent_before + beats) @(posedge clk);
+  reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
+endtask
+
+// Fail unless STATUS shows no flush pending and no stored layer within a
+// number of cycles
+task automatic wait_flush_done(int limit_cycles, string where);
+  logic [31:0] status;
+  longint start;
+  start = cycle;
+  do begin
+    reg_read(RegStatus, status);
+  end while ((status[9] || status[6:0] != 0) && cycle < start + limit_cycles);
+  if (status[9] || status[6:0] != 0)
+    fail($sformatf(
+         "STATUS reads %08h %0d cycles %s, with a flush pending or layers stored",
+         status,
+         limit_cycles,
+         where
+         ));
+  else note($sformatf("flush done %0d cycles %s", cycle - start, where));
+endtask
+
+// CTRL.FLUSH written while the input drops beats, after a frame cut at its
+// 18th beat and after a reset inside a frame. Nothing is stored between the
+// write and the end of the dropped beats, so the flush must end there.
+task automatic flush_in_dropped_run();
+  int cut_index;
+  int reset_index;
+  longint sent_before;
+  logic [31:0] status;
+  cut_index   = 10;
+  reset_index = 24;
+  stream_setup(4, 4, 60);
+  plan[cut_index].event_last = 99;
+  stream_plan(0, cut_index + 1);
+
+  note("CTRL.FLUSH while the frame after the cut one is dropped");
+  put_event_frame(plan[cut_index+1].frame, EventFrameBeats, EventFrameBeats - 1);
+  flush_after_beats(5);
+  event_bfm.wait_idle();
+  wait_flush_done(20000, "after the dropped beats");
+  check_counters(1);
+  stream_plan(cut_index + 2, reset_index);
+
+  note("reset inside a frame, then CTRL.FLUSH while its tail is dropped");
+  event_bfm.set_gap(60);
+  put_event_frame(plan[reset_index].frame, EventFrameBeats, EventFrameBeats - 1);
+  sent_before = event_bfm.beats_sent;
+  while (event_bfm.beats_sent < sent_before + 4) @(posedge clk);
+  reset_dut(3);
+  flush_after_beats(2);
+  event_bfm.wait_idle();
+  event_bfm.set_gap(0);
+  wait_flush_done(64, "after the dropped tail");
+  check_counters(1);
+
+  note("loading the graph again, then the rest of the rounds");
+  set_ctrl(4, 4);
+  load_graph(0);
+  swap_graph(0, plan[reset_index+1].frame.round);
+  load_op_table();
+  mask_bfm.put_beat(64'h0, 1'b1);
+  mask_bfm.wait_idle();
+  stream_plan(reset_index + 1);
+  finish_run();
+  expect_counter(RegCntMalformed, 0);
+endtask
+
 `LSC_DEC_TEST("no_mask_nonzero_results",
               begin
   no_mask_run();
@@ -291,4 +364,9 @@ end)
 `LSC_DEC_TEST("long_event_frames",
               begin
   long_frames_run();
+end)
+
+`LSC_DEC_TEST("flush_in_dropped_beats",
+              begin
+  flush_in_dropped_run();
 end)
