@@ -207,14 +207,15 @@ Tests
      - The decoding problem, Event frames, Gaps and sessions, Flow control
    * - ``reset_under_traffic``, ``reset_one_cycle``
      - A reset of the decoder alone during an event frame, once ``STATUS``
-       shows a window running, then a register read, a mask beat, an event header and both
-       ready lines in the first cycle after it, and the graph written again
-       under traffic
+       shows a window running, then a register read, a mask beat, an event
+       beat and both ready lines in the first cycle after it, and the graph
+       written again under traffic
      - Reset
-   * - ``record_latency``, ``record_latency_c16_b16``,
-       ``record_latency_c1_b0``
+   * - ``record_latency``, ``record_latency_c15_b15``,
+       ``record_latency_c16_b16``, ``record_latency_c1_b0``
      - Every record by the end of round ``r + W + C + 1``, one operation
-       listed every round, frames every 64 cycles
+       listed every round, frames every 64 cycles, where every window took
+       at most ``C`` x 64 - 64 cycles
      - Latency
    * - ``keeps_up``
      - Four distance-15 patches at 0.1% noise on ``C = B = 15`` for 20,000

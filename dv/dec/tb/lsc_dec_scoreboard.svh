@@ -244,6 +244,9 @@ logic [31:0] shadow_graph_addr;
 logic [31:0] shadow_graph_data0;
 logic [31:0] shadow_graph_data1;
 logic [31:0] shadow_op_addr;
+logic [31:0] shadow_graph_data2;
+logic [31:0] shadow_graph_swap;
+logic [31:0] shadow_op_data;
 logic [31:0] shadow_irq_enable;
 int model_disagreements;
 
@@ -266,6 +269,9 @@ task automatic model_reset();
   shadow_graph_data0 = 0;
   shadow_graph_data1 = 0;
   shadow_op_addr = 0;
+  shadow_graph_data2 = 0;
+  shadow_graph_swap = 0;
+  shadow_op_data = 0;
   shadow_irq_enable = 0;
 endtask
 
@@ -301,7 +307,8 @@ task automatic model_apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0]
     AddrGraphData2: begin
       bit refused;
       graph_entry_t entry;
-      merged  = strobe_merge(0, data, strb);
+      merged = strobe_merge(shadow_graph_data2, data, strb);
+      if (!err) shadow_graph_data2 = merged;
       entry   = graph_entry(shadow_graph_data0, shadow_graph_data1, merged);
       refused = model.graph_write(shadow_graph_addr[10], shadow_graph_addr[9:0], entry);
       if (refused != err) begin
@@ -317,7 +324,8 @@ task automatic model_apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0]
       if (!err) shadow_graph_addr[9:0] = shadow_graph_addr[9:0] + 10'd1;
     end
     AddrGraphSwap: begin
-      merged = strobe_merge(0, data, strb);
+      merged = strobe_merge(shadow_graph_swap, data, strb);
+      if (!err) shadow_graph_swap = merged & 32'h0001_FFFF;
       if (!err) begin
         model.graph_swap(merged[16], merged[15:0], 1'b1);
         swap_check_end = cycle + SwapCheckCycles;
@@ -325,7 +333,8 @@ task automatic model_apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0]
     end
     AddrOpAddr: if (!err) shadow_op_addr = strobe_merge(shadow_op_addr, data, strb) & 32'hFF;
     AddrOpData: begin
-      merged = strobe_merge(0, data, strb);
+      merged = strobe_merge(shadow_op_data, data, strb);
+      if (!err) shadow_op_data = merged & 32'h0000_011F;
       if (!err) begin
         model.op_write(shadow_op_addr[7:0], merged[4:0], merged[8]);
         shadow_op_addr = (shadow_op_addr + 1) & 32'hFF;

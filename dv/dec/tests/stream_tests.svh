@@ -283,9 +283,10 @@ end)
   reset_under_traffic(45, 1);
 end)
 
-// An event frame with no kept mask frame of its round releases no other kept
-// mask frame, because only a paired frame releases them
-`LSC_DEC_TEST("unpaired_frame_keeps_masks",
+// An event frame with no kept mask frame of its round still releases every
+// kept mask frame outside its next four rounds, so two kept frames of earlier
+// rounds leave their event frames without a mask
+`LSC_DEC_TEST("unpaired_frame_releases_masks",
               begin
   stream_setup(4, 4, 40);
   stream_plan(0, 10);
