@@ -320,6 +320,14 @@ these rules too.
        a gap. ``CNT_MALFORMED`` is compared after each group, and no record
        names an operation that no header listed.
      - Event frames, Gaps and sessions
+   * - ``flush_in_dropped_beats``
+     - ``CTRL.FLUSH`` written while the input drops the frame after one cut
+       at its 18th beat, and again while it drops the tail of a frame cut
+       by a reset. ``STATUS`` must show no flush pending and no stored layer
+       once the flush has decoded what was stored (within 64 cycles when
+       nothing was stored), and the next frames are decoded as the model
+       predicts.
+     - Gaps and sessions, Reset, Event frames
 
 Targets
 =======
@@ -370,11 +378,3 @@ are given.
        ``patch_prepared_again``, ``patch_prepared_again_late_errors``,
        ``remerge_after_split_zz``, ``remerge_after_split_xx``,
        ``context_moves_between_seams``
-   * - ``flush_in_dropped_beats``
-     - ``CTRL.FLUSH`` written while the input drops the frame after one cut
-       at its 18th beat, and again while it drops the tail of a frame cut
-       by a reset. ``STATUS`` must show no flush pending and no stored layer
-       once the flush has decoded what was stored (within 64 cycles when
-       nothing was stored), and the next frames are decoded as the model
-       predicts.
-     - Gaps and sessions, Reset, Event frames
