@@ -33,6 +33,7 @@ module lsc_dec_fetch
 
   state_e                         state_q;
   vertex_t                        vertex_q;
+  logic                           bank_q;
   neighbor_t   [NumNeighbors-1:0] neighbor_q;
   logic                           valid_q;
   logic                           bnd_q;
@@ -114,13 +115,16 @@ module lsc_dec_fetch
   always_ff @(posedge clk) begin
     if (state_q == StIdle && fetch.req) begin
       vertex_q <= fetch.vertex;
+      bank_q   <= bank_of[fetch.vertex.offset];
     end
     if (state_q == StEntry) begin
+      own_q <= vstate.rdata[vram_lane(vertex_q)];
+    end
+    if (state_q == StRead && issue_q == end_idx_t'(1)) begin
       neighbor_q <= gvert.entry.neighbor;
       valid_q <= gvert.entry.valid;
       bnd_q <= gvert.entry.bnd;
       edge_ok_q <= gvert.edge_ok;
-      own_q <= vstate.rdata[vram_lane(vertex_q)];
     end
     if (issue) begin
       capture_idx_q <= end_idx;
@@ -138,9 +142,12 @@ module lsc_dec_fetch
   assign captured_state = vstate.rdata[vram_lane(capture_vertex_q)];
 
   // Graph entry read
-  assign gvert.rd_en = state_q == StIdle && fetch.req;
-  assign gvert.rd_bank = bank_of[fetch.vertex.offset];
-  assign gvert.rd_slot = fetch.vertex.slot;
+  // Read the entry from flops a cycle after the request, which keeps the
+  // requester's logic off the graph RAM's ports. It still arrives before the
+  // first neighbor read, since below and above go first.
+  assign gvert.rd_en = state_q == StEntry;
+  assign gvert.rd_bank = bank_q;
+  assign gvert.rd_slot = vertex_q.slot;
 
   // Row reads of the other ends' layers
   assign rows.rd_en = issue;
