@@ -47,6 +47,7 @@ module lsc_dec_peel
   logic                          own_bank_q;
   logic                          other_bank_q;
   logic                          committed_q;
+  slot_t                         other_slot_q;
   beat_t                         beat_q;
   logic                          finish_q;
 
@@ -57,7 +58,6 @@ module lsc_dec_peel
   logic           [NumEdges-1:0] takes;
   edge_t                         next_edge;
   logic                          node_parity;
-  logic                          owner_parity;
   offset_t                       lower;
   logic                          committed;
   logic                          spatial;
@@ -109,7 +109,6 @@ module lsc_dec_peel
   end
 
   assign node_parity = vstate.rdata[vram_lane(node_q.vertex)].parity;
-  assign owner_parity = vstate.rdata[vram_lane(node_q.owner)].parity;
   assign lower = node_q.edge_num == EdgeDown ? node_q.owner.offset - 1'b1 : node_q.owner.offset;
   assign committed = win_count_t'(lower) < commit_layers;
   assign spatial = node_q.edge_num < edge_t'(NumNeighbors);
@@ -274,7 +273,8 @@ module lsc_dec_peel
         // Read the other end's entry from the register, a cycle after the own
         // entry arrives, to keep the graph RAM's read data off its read port
         PeelEmitOwn: begin
-          own_entry_q <= gvert.entry;
+          own_entry_q  <= gvert.entry;
+          other_slot_q <= gvert.entry.neighbor[node_q.edge_num[1:0]].slot;
           if (spatial) begin
             state_q <= PeelEmitRead;
           end else begin
@@ -396,13 +396,21 @@ module lsc_dec_peel
         vstate.en = 1'b1;
         vstate.we = 1'b1;
         target = node_q.owner;
-        value.parity = !owner_parity;
         fields.parity = 1'b1;
       end
       default: ;
     endcase
     vstate.addr  = vram_addr(target);
     vstate.wdata = {Lanes{value}};
+
+    // Flip the parity of every lane of the row just read, of which the mask
+    // writes the owner's lane alone. This keeps the lane select off the path
+    // from the RAM's read data back to its write data.
+    if (state_q == PeelRevFlip) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        vstate.wdata[lane].parity = !vstate.rdata[lane].parity;
+      end
+    end
     vstate.wmask = lane_row(target, fields);
   end
 
@@ -422,7 +430,7 @@ module lsc_dec_peel
     end else if (state_q == PeelEmitRead) begin
       gvert.rd_en   = 1'b1;
       gvert.rd_bank = other_bank_q;
-      gvert.rd_slot = other_slot;
+      gvert.rd_slot = other_slot_q;
     end
   end
 
