@@ -238,6 +238,10 @@ module lsc_dec_graph
 
   // Share each entry RAM among the register writes, the check and the engine.
   // A bank being checked is in use, so its writes come from the check alone.
+  // The RAM enables are not gated with rst_n, whose input delay and fan-out
+  // left too little time for the wrapper and the macros' setup. Every client
+  // is idle from the first reset edge on, and an access in flight at that edge
+  // only finishes a register write or a read that nobody takes.
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic host_write;
     logic check_write;
@@ -252,7 +256,7 @@ module lsc_dec_graph
     assign check_read  = check_rd_en && check_bank == 1'(b);
 
     always_comb begin
-      ram_wr_en[b]   = rst_n && (host_write || check_write);
+      ram_wr_en[b]   = host_write || check_write;
       ram_wr_addr[b] = check_wr_pair;
       ram_wr_data[b] = '0;
       ram_wr_mask[b] = '0;
@@ -270,7 +274,7 @@ module lsc_dec_graph
       // The check reads this bank whenever it wants to and the engine does
       // not, so its wish alone can enable the read. This keeps the port test
       // off the path to the write port.
-      ram_rd_en[b]   = rst_n && (vert_read || check_want);
+      ram_rd_en[b]   = vert_read || check_want;
       ram_rd_addr[b] = check_read ? check_rd_pair : gvert.rd_slot[SlotW-1:1];
     end
 
@@ -313,10 +317,7 @@ module lsc_dec_graph
   end
 
   // Keep the seam numbers of each 64-slot word in one RAM row
-  // The enables are not gated with rst_n, whose input delay left too little
-  // time for the wrapper and the macros' enable setup. host_valid_q and the
-  // ingest unit's read are low from the first reset edge, and a write that
-  // was in flight at that edge only finishes a register write.
+  // Its enables are not gated with rst_n either, for the same reason.
   assign seam_wr_en   = host_valid_q;
   assign seam_wr_addr = {host_bank_q, host_slot_q[SlotW-1:BitW]};
   assign seam_wr_data = {WordBits{host_entry_q.seam}};
