@@ -162,10 +162,21 @@ module lsc_dec_commit
   assign start_commit = start_final ? win_count_t'(last_position_q + 1'b1) : commit_size_q;
 
   // Read the operations of the layer being prepared
-  layer_t prep_layer;
+  // Count the ring index in its own flops instead of adding the offset to the
+  // base, which keeps the adder off the metadata and operation table reads.
+  layer_t prep_layer_q;
 
-  assign prep_layer = win_base_q + layer_t'(prep_offset_q);
-  assign lrd.meta_layer = (state_q == StIdle) ? lrd.head : prep_layer;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prep_layer_q <= '0;
+    end else if (state_q == StPrep) begin
+      prep_layer_q <= prep_layer_q + 1'b1;
+    end else begin
+      prep_layer_q <= lrd.head;
+    end
+  end
+
+  assign lrd.meta_layer = (state_q == StIdle) ? lrd.head : prep_layer_q;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_optab
     assign optab.id[c] = lrd.meta.ops[c].id;
