@@ -111,6 +111,7 @@ module lsc_dec_grow
   grown_t                          walk_grown_q;
   logic                            last_layer;
   logic                            root_found;
+  member_count_t                   count_next;
   logic                            find_jump;
   cluster_t                        find_next;
   logic                            root_grows;
@@ -161,6 +162,10 @@ module lsc_dec_grow
   assign zero_weight_near = erased_of[vertex_q.offset][vertex_q.slot[SlotW-1:BitW]] ||
       (vertex_q.offset != '0 &&
        erased_of[vertex_q.offset-1'b1][vertex_q.slot[SlotW-1:BitW]]);
+
+  // Count members with an incrementer of its own, so that the reset and the
+  // state decode only pick its result
+  assign count_next = count_q + 1'b1;
 
   assign next_word = lowest_word(words_q);
   assign next_bit = lowest_bit(bits_q);
@@ -289,7 +294,7 @@ module lsc_dec_grow
           end else begin
             bits_q[next_bit] <= 1'b0;
             clusters_q <= clusters_q + 1'b1;
-            count_q <= count_q + 1'b1;
+            count_q <= count_next;
           end
         end
 
@@ -427,7 +432,7 @@ module lsc_dec_grow
             overflow_q <= 1'b1;
             state_q <= StFinish;
           end else begin
-            count_q <= count_q + 1'b1;
+            count_q <= count_next;
             edge_q  <= edge_q + 1'b1;
             state_q <= StEdge;
           end
