@@ -55,7 +55,9 @@ module lsc_dec_ingest_mask
   logic        [   Slots-1:0] match;
   logic        [   Slots-1:0] older_q      [Slots];
   logic        [   Slots-1:0] keep_now;
-  round_t                     ahead        [Slots];
+  round_t                     round_back   [Slots];
+  logic        [  RoundW-3:0] high_back    [Slots];
+  logic        [   Slots-1:0] next_four;
   logic                       frame_end;
   logic                       frame_good;
   logic                       ram_we;
@@ -134,7 +136,6 @@ module lsc_dec_ingest_mask
     pair_found = 1'b0;
     pair_slot  = '0;
     for (int slot = 0; slot < Slots; slot++) begin
-      ahead[slot] = round_q[slot] + ~pair_round;
       match[slot] = kept_q[slot] && round_q[slot] == pair_round;
     end
     for (int slot = 0; slot < Slots; slot++) begin
@@ -144,10 +145,16 @@ module lsc_dec_ingest_mask
       end
     end
 
-    // Release every frame that is not one to four rounds ahead. Note that
-    // ahead holds the round difference less one, since ~r is -r - 1.
+    // Release every frame that is not one to four rounds ahead. Compare the
+    // event round only for equality, against rounds formed from the kept
+    // round's flops, because the event round can come late from the port.
     for (int slot = 0; slot < Slots; slot++) begin
-      release_hit[slot] = pair_valid && kept_q[slot] && ahead[slot][RoundW-1:2] != '0;
+      round_back[slot] = round_q[slot] - round_t'(1);
+      high_back[slot] = round_back[slot][RoundW-1:2] - (RoundW - 2)'(1);
+      next_four[slot] = (pair_round[RoundW-1:2] == round_back[slot][RoundW-1:2]
+          && pair_round[1:0] <= round_back[slot][1:0])
+          || (pair_round[RoundW-1:2] == high_back[slot] && pair_round[1:0] > round_back[slot][1:0]);
+      release_hit[slot] = pair_valid && kept_q[slot] && !next_four[slot];
     end
   end
 
