@@ -83,6 +83,7 @@ module lsc_dec_ingest_tb;
   slot_vec_t                   plan_mask      [  Frames];
   int                          plan_mask_beats[  Frames];
   logic                        plan_mask_twice[  Frames];
+  round_t                      plan_mask_ahead[  Frames];
   logic         [WordBits-1:0] plan_beats     [  Frames] [EventFrameBeats];
   int                          plan_length    [  Frames];
   int                          plan_last      [  Frames];
@@ -474,7 +475,7 @@ module lsc_dec_ingest_tb;
       send_mask(plan_round[frame], plan_mask[frame], plan_mask_beats[frame]);
     end
     if (plan_mask_twice[frame]) begin
-      send_mask(plan_round[frame] + 16'd40, plan_mask[frame], MaskFrameBeats);
+      send_mask(plan_round[frame] + plan_mask_ahead[frame], plan_mask[frame], MaskFrameBeats);
     end
   endtask
 
@@ -573,7 +574,9 @@ module lsc_dec_ingest_tb;
       choice = $urandom_range(99);
       plan_mask_beats[frame] = choice < 4 ?
           0 : (choice < 7 ? $urandom_range(1, 20) : MaskFrameBeats);
-      plan_mask_twice[frame] = choice >= 7 && choice < 9;
+      plan_mask_twice[frame] = choice >= 7 && choice < 10;
+      // Second copies up to five rounds ahead, and far ahead
+      plan_mask_ahead[frame] = $urandom_range(0, 5) == 0 ? 16'd40 : round_t'($urandom_range(1, 5));
       header = {
         session,
         32'($urandom),
