@@ -171,8 +171,12 @@ end)
 
 // Write every register with each byte strobe alone. Expected values follow
 // the register table: a read-only register refuses the write and keeps its
-// value, the others merge the strobed byte.
+// value, the others merge the strobed byte. Both banks are written whole
+// first, and each swap check is let end, so that the counters stand still.
 task automatic strobe_lanes();
+  build_tile('{5, 3}, no_seams, no_seams, no_kinds);
+  load_graph(0);
+  load_graph(1);
   foreach (reg_table[index])
     for (int lane = 0; lane < 4; lane++) begin
       reg_info_t info;
@@ -199,6 +203,10 @@ task automatic strobe_lanes();
             reg_read(info.offset, previous);
             reg_write_expect(info.offset, data, strb, 0);
             reg_check(info.offset, strobe_merge(previous, data, strb) & info.readable);
+          end
+          RegGraphSwap: begin
+            reg_write_expect(info.offset, data, strb, 0);
+            wait_cycles(SwapCheckCycles + 80);
           end
           default: reg_write_expect(info.offset, data, strb, 0);
         endcase
@@ -254,18 +262,21 @@ task automatic load_asymmetric_bank(int first, int count);
   end
 endtask
 
-`LSC_DEC_TEST("closure_irq_causes",
-              begin
+// Raise every cause, enable each alone, then clear IRQ_STATUS back to back
+// while causes are raised. Bank 1 holds a chain of listings that are not
+// edges, written over the tile when the bank is loaded whole first.
+task automatic irq_causes(bit load_whole);
   max_cycles = 400_000;
   for (int round = 'h44; round < 'h40 + 60; round += 5)
     listings.push_back('{round: round, ctx: 1, id: 9, seam: 0, opens: 1'b0});
   stream_setup(4, 4, 64);
-  plan[6].send_mask = 1'b0;
-  plan[12].send_mask = 1'b0;
+  plan[6].send_mask   = 1'b0;
+  plan[12].send_mask  = 1'b0;
   plan[12].send_event = 1'b0;
-  plan[40].send_mask = 1'b0;
-  plan[46].send_mask = 1'b0;
+  plan[40].send_mask  = 1'b0;
+  plan[46].send_mask  = 1'b0;
   plan[46].send_event = 1'b0;
+  if (load_whole) load_graph(1);
   load_asymmetric_bank(900, 60);
   swap_graph(1, 16'h0040 + 16'h4000);
 
@@ -289,6 +300,18 @@ endtask
     end
   join
   finish_cleared();
+endtask
+
+// Bank 1 holds only the chain, and its other entries are not written since
+// reset
+`LSC_DEC_TEST("closure_irq_causes",
+              begin
+  irq_causes(0);
+end)
+
+`LSC_DEC_TEST("closure_irq_causes_loaded",
+              begin
+  irq_causes(1);
 end)
 
 // A window over capacity with the capacity cause enabled alone, IRQ_STATUS
