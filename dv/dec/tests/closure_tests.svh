@@ -323,7 +323,7 @@ end)
   setup_tile('{15, 15, 15, 15}, no_seams, no_seams, no_kinds, 16'h0010, 8, 8);
   load_graph(1);
   noise_rate = 0.03;
-  build_plan(16'h0010, 40);
+  build_plan(16'h0010, 48);
   reg_write(RegIrqEnable, 32'h4);
   reg_write(RegGraphSwap, {15'h0, 1'b1, 16'h0010 + 16'h4000});
   hammer_irq = 1'b1;
@@ -335,6 +335,8 @@ end)
     end
   join
   finish_cleared();
+  report_max_decode();
+  note($sformatf("%0d windows over capacity", model.counters[CntOverflow]));
 end)
 
 `ifdef VERILATOR
