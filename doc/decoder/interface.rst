@@ -224,9 +224,9 @@ with ``ev_tlast`` high, in the controller's format.
    * - 63:56
      - session number
 
-The erasure beat has bit ``w`` set for every erased 64-slot word ``w`` (bits
-15:0, the rest ignored). Event beat ``k`` carries the events of slots ``64k``
-to ``64k + 63``.
+The erasure beat has bit ``w`` set for every erased 16-slot word ``w`` (slots
+``16w`` to ``16w + 15``), as the controller's readout lanes write them. Event
+beat ``k`` carries the events of slots ``64k`` to ``64k + 63``.
 
 An event frame whose ``ev_tlast`` does not fall on its 18th beat is malformed.
 Its beats up to and including the one with ``ev_tlast`` high (or the 18th, if
@@ -444,8 +444,8 @@ edges, numbered in this order:
 The time edge between ``(s, r)`` and ``(s, r + 1)`` is the same edge whether it
 is reached as edge 5 of the lower vertex or edge 4 of the upper one, and a
 spatial edge is the same edge from both ends. Every edge has weight 2, except
-that the time edge from ``(s, r)`` up has weight 0 when the word of ``s`` is
-erased in layer ``r`` (erasure beat bit, or a lost layer). There is no edge
+that the time edge from ``(s, r)`` up has weight 0 when the 16-slot word of
+``s`` is erased in layer ``r`` (erasure beat bit ``s / 16``, or a lost layer). There is no edge
 below layer ``t``.
 
 Growth
