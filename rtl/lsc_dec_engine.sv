@@ -23,28 +23,28 @@ module lsc_dec_engine
     StDone
   } state_e;
 
-  state_e                                       state_q;
-  vram_addr_t                                   init_addr_q;
-  logic                                         start_pending_q;
-  layer_t                                       base_q;
-  win_count_t                                   layers_q;
-  win_count_t                                   commit_q;
-  offset_t                                      meta_offset_q;
-  logic           [MaxWindow-1:0]               bank_of_q;
-  logic           [MaxWindow-1:0]               bank_valid_of_q;
-  logic           [MaxWindow-1:0][NumWords-1:0] erased_of_q;
-  logic                                         overflow_q;
-  logic                                         meta_fill_q;
-  logic                                         peel_phase;
+  state_e                                           state_q;
+  vram_addr_t                                       init_addr_q;
+  logic                                             start_pending_q;
+  layer_t                                           base_q;
+  win_count_t                                       layers_q;
+  win_count_t                                       commit_q;
+  offset_t                                          meta_offset_q;
+  logic           [MaxWindow-1:0]                   bank_of_q;
+  logic           [MaxWindow-1:0]                   bank_valid_of_q;
+  logic           [MaxWindow-1:0][ErasureWords-1:0] erased_of_q;
+  logic                                             overflow_q;
+  logic                                             meta_fill_q;
+  logic                                             peel_phase;
 
-  logic                                         grow_start;
-  logic                                         grow_clean;
-  logic                                         grow_done;
-  logic                                         grow_overflow;
-  logic                                         clean_done;
-  cluster_count_t                               clusters;
-  logic                                         peel_start;
-  logic                                         peel_done;
+  logic                                             grow_start;
+  logic                                             grow_clean;
+  logic                                             grow_done;
+  logic                                             grow_overflow;
+  logic                                             clean_done;
+  cluster_count_t                                   clusters;
+  logic                                             peel_start;
+  logic                                             peel_done;
 
   lsc_dec_fetch_if fetch ();
   lsc_dec_fetch_if fetch_grow ();
@@ -134,7 +134,7 @@ module lsc_dec_engine
     if (meta_fill_q) begin
       bank_of_q[meta_offset_q] <= lrd_peel.meta.bank;
       bank_valid_of_q[meta_offset_q] <= lrd_peel.meta.bank_valid;
-      erased_of_q[meta_offset_q] <= lrd_peel.meta.erased | {NumWords{lrd_peel.meta.lost}};
+      erased_of_q[meta_offset_q] <= lrd_peel.meta.erased | {ErasureWords{lrd_peel.meta.lost}};
     end
   end
 

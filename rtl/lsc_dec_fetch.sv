@@ -4,12 +4,12 @@ module lsc_dec_fetch
   import lsc_dec_pkg::*;
   import lsc_dec_engine_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input layer_t                                   base,
-    input win_count_t                               layers,
-    input logic       [MaxWindow-1:0]               bank_of,
-    input logic       [MaxWindow-1:0][NumWords-1:0] erased_of,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input layer_t                                       base,
+    input win_count_t                                   layers,
+    input logic       [MaxWindow-1:0]                   bank_of,
+    input logic       [MaxWindow-1:0][ErasureWords-1:0] erased_of,
 
     lsc_dec_fetch_if.unit    fetch,
     lsc_dec_lrd_if.client    rows,
@@ -52,11 +52,11 @@ module lsc_dec_fetch
   vert_state_t                    captured_state;
   offset_t                        below;
   offset_t                        above;
-  word_idx_t                      own_word;
+  logic        [ErasureWordW-1:0] own_erasure_word;
 
   assign below = vertex_q.offset - 1'b1;
   assign above = vertex_q.offset + 1'b1;
-  assign own_word = vertex_q.slot[SlotW-1:BitW];
+  assign own_erasure_word = vertex_q.slot[SlotW-1:ErasureBitW];
 
   // Read below and above first, as they need no graph entry
   always_comb begin
@@ -174,12 +174,12 @@ module lsc_dec_fetch
     end
 
     fetch.edges[EdgeDown].exists = vertex_q.offset != '0 && mask_below_q;
-    fetch.edges[EdgeDown].zero_weight = erased_of[below][own_word];
+    fetch.edges[EdgeDown].zero_weight = erased_of[below][own_erasure_word];
     fetch.edges[EdgeDown].to_vertex = detector_q[EndBelow];
     fetch.edges[EdgeDown].other = '{offset: below, slot: vertex_q.slot};
 
     fetch.edges[EdgeUp].exists = 1'b1;
-    fetch.edges[EdgeUp].zero_weight = erased_of[vertex_q.offset][own_word];
+    fetch.edges[EdgeUp].zero_weight = erased_of[vertex_q.offset][own_erasure_word];
     fetch.edges[EdgeUp].to_vertex =
         win_count_t'(vertex_q.offset) + 1'b1 < layers && detector_q[EndAbove];
     fetch.edges[EdgeUp].other = '{offset: above, slot: vertex_q.slot};

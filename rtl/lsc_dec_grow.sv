@@ -4,18 +4,18 @@ module lsc_dec_grow
   import lsc_dec_pkg::*;
   import lsc_dec_engine_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         start,
-    input  logic                                         clean,
-    input  layer_t                                       base,
-    input  win_count_t                                   layers,
-    input  logic           [ NumSlots-1:0]               carry,
-    input  logic           [MaxWindow-1:0][NumWords-1:0] erased_of,
-    output logic                                         done,
-    output logic                                         overflow,
-    output logic                                         clean_done,
-    output cluster_count_t                               clusters,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             start,
+    input  logic                                             clean,
+    input  layer_t                                           base,
+    input  win_count_t                                       layers,
+    input  logic           [ NumSlots-1:0]                   carry,
+    input  logic           [MaxWindow-1:0][ErasureWords-1:0] erased_of,
+    output logic                                             done,
+    output logic                                             overflow,
+    output logic                                             clean_done,
+    output cluster_count_t                                   clusters,
 
     lsc_dec_lrd_if.client    rows,
     lsc_dec_fetch_if.client  fetch,
@@ -159,9 +159,9 @@ module lsc_dec_grow
   // A new member has a full edge only through a zero-weight time edge, because
   // any member whose growth filled an edge to it closed that edge itself.
   // Test the member once it sits in vertex_q, off the list RAM's read path.
-  assign zero_weight_near = erased_of[vertex_q.offset][vertex_q.slot[SlotW-1:BitW]] ||
+  assign zero_weight_near = erased_of[vertex_q.offset][vertex_q.slot[SlotW-1:ErasureBitW]] ||
       (vertex_q.offset != '0 &&
-       erased_of[vertex_q.offset-1'b1][vertex_q.slot[SlotW-1:BitW]]);
+       erased_of[vertex_q.offset-1'b1][vertex_q.slot[SlotW-1:ErasureBitW]]);
 
   // Count members with an incrementer of its own, so that the reset and the
   // state decode only pick its result

@@ -41,18 +41,18 @@ module lsc_dec_ingest
 
   // Frame or flush waiting for the layer pipeline
   typedef struct packed {
-    logic                   frame;
-    logic                   flush_after;
-    round_t                 round;
-    session_t               session;
-    logic                   lost;
-    logic                   paired;
-    logic [MaskSlotW-1:0]   mask_slot;
-    logic                   bank_valid;
-    logic                   bank;
-    logic [NumWords-1:0]    erased;
-    layer_op_t [NumCtx-1:0] ops;
-    logic [BufferW-1:0]     buffer;
+    logic                    frame;
+    logic                    flush_after;
+    round_t                  round;
+    session_t                session;
+    logic                    lost;
+    logic                    paired;
+    logic [MaskSlotW-1:0]    mask_slot;
+    logic                    bank_valid;
+    logic                    bank;
+    logic [ErasureWords-1:0] erased;
+    layer_op_t [NumCtx-1:0]  ops;
+    logic [BufferW-1:0]      buffer;
   } entry_t;
 
   // Layer context carried along the pipeline
@@ -248,7 +248,7 @@ module lsc_dec_ingest
       recv_q <= recv_hdr;
     end
     if (accept && beat_q == BeatW'(1)) begin
-      recv_q.erased <= ev_tdata[NumWords-1:0];
+      recv_q.erased <= ev_tdata[ErasureWords-1:0];
     end
   end
 
@@ -266,7 +266,7 @@ module lsc_dec_ingest
     done_entry.lost = recv_hdr.lost || malformed;
     done_entry.flush_after = recv_flush_q || cfg.flush;
     if (beat_q == BeatW'(1)) begin
-      done_entry.erased = ev_tdata[NumWords-1:0];
+      done_entry.erased = ev_tdata[ErasureWords-1:0];
     end
     if (!pair_found) begin
       done_entry.erased = '1;

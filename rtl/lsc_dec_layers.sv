@@ -18,7 +18,7 @@ module lsc_dec_layers
   localparam int unsigned RowBits = $bits(layer_row_t);
   localparam int unsigned MetaPorts = 3;
 
-  // Metadata is split in two flop arrays of under 4,096 bits each
+  // Metadata is split in flop arrays of at most 4,096 bits each
   typedef struct packed {
     round_t              round;
     session_t            session;
@@ -26,32 +26,32 @@ module lsc_dec_layers
     logic                first;
     logic                bank_valid;
     logic                bank;
-    logic [NumWords-1:0] erased;
     logic [NumWords-1:0] defect_words;
   } layer_info_t;
 
   typedef layer_op_t [NumCtx-1:0] layer_ops_t;
 
-  layer_t                         head_q;
-  layer_count_t                   count_q;
-  layer_t                         tail;
-  layer_t                         newest;
-  logic         [   RowAddrW-1:0] wr_addr;
-  logic         [   RowAddrW-1:0] rd_addr;
-  logic                           rd_en;
-  layer_row_t                     rd_row;
+  layer_t                          head_q;
+  layer_count_t                    count_q;
+  layer_t                          tail;
+  layer_t                          newest;
+  logic         [    RowAddrW-1:0] wr_addr;
+  logic         [    RowAddrW-1:0] rd_addr;
+  logic                            rd_en;
+  layer_row_t                      rd_row;
 
-  layer_info_t                    info_q        [StoreLayers];
-  layer_ops_t                     ops_q         [StoreLayers];
-  logic         [StoreLayers-1:0] last_q;
-  logic         [StoreLayers-1:0] stored_q;
-  logic         [StoreLayers-1:0] released;
-  logic         [   NumBanks-1:0] banks;
-  win_count_t                     release_count;
-  logic                           unused_inputs;
-  layer_count_t                   count_next;
-  layer_t                         meta_select   [  MetaPorts];
-  layer_meta_t                    meta_read     [  MetaPorts];
+  layer_info_t                     info_q        [StoreLayers];
+  layer_ops_t                      ops_q         [StoreLayers];
+  logic         [ErasureWords-1:0] erased_q      [StoreLayers];
+  logic         [ StoreLayers-1:0] last_q;
+  logic         [ StoreLayers-1:0] stored_q;
+  logic         [ StoreLayers-1:0] released;
+  logic         [    NumBanks-1:0] banks;
+  win_count_t                      release_count;
+  logic                            unused_inputs;
+  layer_count_t                    count_next;
+  layer_t                          meta_select   [  MetaPorts];
+  layer_meta_t                     meta_read     [  MetaPorts];
 
   assign tail = head_q + layer_t'(count_q);
   assign newest = tail - layer_t'(1);
@@ -144,10 +144,10 @@ module lsc_dec_layers
           first: lwr.meta.first,
           bank_valid: lwr.meta.bank_valid,
           bank: lwr.meta.bank,
-          erased: lwr.meta.erased,
           defect_words: lwr.meta.defect_words
       };
       ops_q[tail] <= lwr.meta.ops;
+      erased_q[tail] <= lwr.meta.erased;
     end
   end
 
@@ -165,7 +165,7 @@ module lsc_dec_layers
       meta_read[port].last = last_q[meta_select[port]];
       meta_read[port].bank_valid = info_q[meta_select[port]].bank_valid;
       meta_read[port].bank = info_q[meta_select[port]].bank;
-      meta_read[port].erased = info_q[meta_select[port]].erased;
+      meta_read[port].erased = erased_q[meta_select[port]];
       meta_read[port].defect_words = info_q[meta_select[port]].defect_words;
       meta_read[port].ops = ops_q[meta_select[port]];
     end

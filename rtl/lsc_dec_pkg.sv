@@ -41,6 +41,8 @@ package lsc_dec_pkg;
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned WordW = $clog2(NumWords);
   localparam int unsigned BitW = $clog2(WordBits);
+  localparam int unsigned ErasureBitW = $clog2(ErasureWordBits);
+  localparam int unsigned ErasureWordW = $clog2(ErasureWords);
   localparam int unsigned SeamW = $clog2(NumSeams);
   localparam int unsigned OpIdW = 8;
   localparam int unsigned CtxW = $clog2(NumCtx);
@@ -102,16 +104,16 @@ package lsc_dec_pkg;
 
   // Stored layer, apart from its rows
   typedef struct packed {
-    round_t                 round;
-    session_t               session;
-    logic                   lost;
-    logic                   first;
-    logic                   last;
-    logic                   bank_valid;
-    logic                   bank;
+    round_t                  round;
+    session_t                session;
+    logic                    lost;
+    logic                    first;
+    logic                    last;
+    logic                    bank_valid;
+    logic                    bank;
     logic [ErasureWords-1:0] erased;
-    logic [NumWords-1:0]    defect_words;
-    layer_op_t [NumCtx-1:0] ops;
+    logic [NumWords-1:0]     defect_words;
+    layer_op_t [NumCtx-1:0]  ops;
   } layer_meta_t;
 
   // One row of a stored layer
