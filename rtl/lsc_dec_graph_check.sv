@@ -153,7 +153,9 @@ module lsc_dec_graph_check
 
       origin = {record_q[tag_q.record].pair, HalfW'(k / NumNeighbors)};
       fill_slot[k] = rd_neighbor[k/NumNeighbors][k%NumNeighbors].slot;
-      fill_present[k] = rd_neighbor[k/NumNeighbors][k%NumNeighbors].present;
+      // Leave the listings of an entry without VALID uncounted, since its
+      // words may be left from before a reset
+      fill_present[k] = rd_neighbor[k/NumNeighbors][k%NumNeighbors].present && valid[origin];
 
       repeated = 1'b0;
       for (int j = 0; j < k % NumNeighbors; j++) begin

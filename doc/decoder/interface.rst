@@ -337,9 +337,10 @@ lower slot of the two.
 The graph must be symmetric: slot ``u`` lists ``v`` exactly when ``v`` lists
 ``u``. A listing is an edge only when the reverse listing exists, the listed
 slot is not ``u`` itself, both slots have ``VALID`` set, and ``u`` does not
-list the same slot in an earlier position. Any other listing is not used, and
-it is counted in ``CNT_ASYM`` with the graph cause by the check that precedes
-a swap, once per listing. A check that a new request replaces stops, and the
+list the same slot in an earlier position. Any other listing of an entry with
+``VALID`` set is not used, and it is counted in ``CNT_ASYM`` with the graph
+cause by the check that precedes a swap, once per listing. The listings of an
+entry whose ``VALID`` is clear are neither used nor counted. A check that a new request replaces stops, and the
 listings that it has counted by then stay counted, so you should let a check
 end before you request the next swap if you compare the count.
 
