@@ -272,7 +272,7 @@ endtask
 task automatic flush_after_beats(int beats);
   longint sent_before;
   sent_before = event_bfm.beats_sent;
-  while (event_bfm.beats_sent < sent_before + beats) @(posedge clk);
+  while (event_bfm.beats_sent < sent_before + longint'(beats)) @(posedge clk);
   reg_write(RegCtrl, shadow_ctrl | 32'h0001_0000);
 endtask
 
@@ -284,7 +284,7 @@ task automatic wait_flush_done(int limit_cycles, string where);
   start = cycle;
   do begin
     reg_read(RegStatus, status);
-  end while ((status[9] || status[6:0] != 0) && cycle < start + limit_cycles);
+  end while ((status[9] || status[6:0] != 0) && cycle < start + longint'(limit_cycles));
   if (status[9] || status[6:0] != 0)
     fail($sformatf(
          "STATUS reads %08h %0d cycles %s, with a flush pending or layers stored",
@@ -302,7 +302,6 @@ task automatic flush_in_dropped_run();
   int cut_index;
   int reset_index;
   longint sent_before;
-  logic [31:0] status;
   cut_index   = 10;
   reset_index = 24;
   stream_setup(4, 4, 60);
