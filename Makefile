@@ -9,6 +9,8 @@ MAKEFLAGS += --no-print-directory
 # block to run alone. The decoder joins coverage, the proofs and the mutant
 # runs once its own tests pass.
 BLOCKS := ctl dec
+# The system test joins the two blocks and has tests of its own only
+TEST_BLOCKS := ctl dec sys
 COVERAGE_BLOCKS := ctl
 FORMAL_BLOCKS := ctl
 MUTANT_BLOCKS := ctl
@@ -31,6 +33,22 @@ KNOWN_ISSUES := dv/dec/tests/known_issues.list
 VERILATOR_WAIVERS := rtl/lint/lsc_dec.vlt
 SLANG_WAIVERS := rtl/lint/slang_dec.f
 BLOCK_BUILD := /dec
+else ifeq ($(BLOCK),sys)
+# Controller and decoder together. The testbench's file list reads both
+# blocks' design, model and checker lists itself.
+TOP := lsc_dec_top
+RTL_LIST :=
+MODEL_LISTS :=
+CHECKER_LIST :=
+TB_LIST := dv/lsc_sys_tb.f
+TB_TOP := lsc_sys_tb
+TB_C_SOURCES :=
+TB_DEFINES :=
+TEST_LIST := dv/sys/tests/tests.list
+KNOWN_ISSUES := dv/sys/tests/known_issues.list
+VERILATOR_WAIVERS := rtl/lint/lsc_dec.vlt
+SLANG_WAIVERS := rtl/lint/slang_dec.f
+BLOCK_BUILD := /sys
 else ifeq ($(BLOCK),ctl)
 # Controller design and testbench
 TOP := lsc_top
@@ -149,7 +167,7 @@ elab:
 	$(call for_blocks,elab,$(call pick_blocks,$(BLOCKS)))
 
 test:
-	$(call for_blocks,test,$(call pick_blocks,$(BLOCKS)))
+	$(call for_blocks,test,$(call pick_blocks,$(TEST_BLOCKS)))
 
 coverage:
 	$(call for_blocks,coverage,$(call pick_blocks,$(COVERAGE_BLOCKS)))
