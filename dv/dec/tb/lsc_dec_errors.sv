@@ -29,30 +29,30 @@ package lsc_dec_errors_pkg;
 
   class lsc_dec_errors;
 
-    lsc_dec_graph_builder                tile;
+    lsc_dec_graph_builder                    tile;
 
     // Truth
-    op_truth_t                           op_truth          [     $];
-    obs_vec_t                            obs_truth;
-    int unsigned                         injected;
-    injected_t                           error_log         [     $];
+    op_truth_t                               op_truth          [     $];
+    obs_vec_t                                obs_truth;
+    int unsigned                             injected;
+    injected_t                               error_log         [     $];
 
     // Stabilizer values and the controller's previous results
-    slot_vec_t                           value;
-    slot_vec_t                           previous_result;
+    slot_vec_t                               value;
+    slot_vec_t                               previous_result;
 
     // Round being formed
-    round_t                              round;
-    session_t                            session;
-    slot_vec_t                           mask;
-    listed_op_t                          ops               [NumCtx];
-    int unsigned                         data_flips        [     $];
-    slot_vec_t                           measurement_flips;
-    logic                 [NumWords-1:0] erased;
-    bit                                  lost;
+    round_t                                  round;
+    session_t                                session;
+    slot_vec_t                               mask;
+    listed_op_t                              ops               [NumCtx];
+    int unsigned                             data_flips        [     $];
+    slot_vec_t                               measurement_flips;
+    logic                 [ErasureWords-1:0] erased;
+    bit                                      lost;
 
     // Generator state; a local xorshift keeps draws equal in every simulator
-    int unsigned                         state;
+    int unsigned                             state;
 
     function new(lsc_dec_graph_builder tile, int unsigned seed);
       this.tile = tile;
@@ -144,7 +144,7 @@ package lsc_dec_errors_pkg;
       log_error(tile.patch_of_slot(s));
     endfunction
 
-    // Erase word w of this round
+    // Erase the 16-slot word w of this round
     function void erase_word(int unsigned w);
       erased[w] = 1'b1;
     endfunction
@@ -212,7 +212,7 @@ package lsc_dec_errors_pkg;
       // Results as the controller reads them: erased words and lost rounds read 0
       result = '0;
       for (int s = 0; s < NumSlots; s++) begin
-        if (!mask[s] || lost || erased[s/WordBits]) continue;
+        if (!mask[s] || lost || erased[s/ErasureWordBits]) continue;
         result[s] = value[s] ^ measurement_flips[s];
       end
 
@@ -231,9 +231,8 @@ package lsc_dec_errors_pkg;
         op_truth.push_back(truth);
       end
 
-      // A lost round has every word of its mask erased
-      if (lost)
-        for (int w = 0; w < NumWords; w++) if (mask[WordBits*w+:WordBits] != '0) erased[w] = 1'b1;
+      // Erase every word of a lost round
+      if (lost) erased = '1;
 
       // Frames
       mask_out = make_mask_frame(round, mask);

@@ -13,17 +13,17 @@ package lsc_dec_model_pkg;
 
   // One stored layer as the ingest unit forms it
   typedef struct {
-    round_t              round;
-    session_t            session;
-    bit                  lost;
-    bit                  bank_valid;
-    bit                  bank;
-    logic [NumWords-1:0] erased;
-    logic [NumCtx-1:0]   listed;
-    op_id_t [NumCtx-1:0] op;
-    slot_vec_t           mask;
-    slot_vec_t           detector;
-    slot_vec_t           defect;
+    round_t                  round;
+    session_t                session;
+    bit                      lost;
+    bit                      bank_valid;
+    bit                      bank;
+    logic [ErasureWords-1:0] erased;
+    logic [NumCtx-1:0]       listed;
+    op_id_t [NumCtx-1:0]     op;
+    slot_vec_t               mask;
+    slot_vec_t               detector;
+    slot_vec_t               defect;
   } stored_layer_t;
 
   // One correction edge: a spatial edge of layer between slot and other, the
@@ -458,7 +458,7 @@ package lsc_dec_model_pkg;
 
     // Erasure rule: the time edge up from (s, r) has weight 0
     function bit erased_up(int offset, int slot);
-      return store[offset].lost || store[offset].erased[slot/WordBits];
+      return store[offset].lost || store[offset].erased[slot/ErasureWordBits];
     endfunction
 
     // Edge e of vertex (offset, slot): whether it exists, its key, weight and

@@ -62,7 +62,7 @@ package lsc_dec_tb_pkg;
     logic [NumCtx-1:0]           parity;
     op_id_t [NumCtx-1:0]         op;
     session_t                    session;
-    logic [NumWords-1:0]         erased;
+    logic [ErasureWords-1:0]     erased;
     slot_vec_t                   events;
     int unsigned                 raw_beats;
     beat_t [EventFrameBeats-1:0] raw;
@@ -172,7 +172,7 @@ package lsc_dec_tb_pkg;
       for (int c = 0; c < NumCtx; c++) frame.op[c] = data[0][24+8*c+:8];
       frame.session = data[0][63:56];
     end
-    if (data.size() > 1) frame.erased = data[1][NumWords-1:0];
+    if (data.size() > 1) frame.erased = data[1][ErasureWords-1:0];
     for (int w = 0; w < NumWords; w++)
     if (data.size() > w + 2) frame.events[WordBits*w+:WordBits] = data[w+2];
     if (data.size() != EventFrameBeats || !last) begin

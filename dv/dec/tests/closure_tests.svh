@@ -80,7 +80,7 @@ end)
   commit = 1 + $urandom_range(5);
   buffer = $urandom_range(5);
   for (int round = 'h104; round < 'h100 + 90; round += 7)
-    injections.push_back('{round: round, kind: 2, index: $urandom_range(1)});
+    injections.push_back('{round: round, kind: 2, index: $urandom_range(7)});
   injections.push_back('{round: 'h100 + 41, kind: 3, index: 0});
   rec_sink.set_backpressure(20);
   frm_sink.set_backpressure(20);

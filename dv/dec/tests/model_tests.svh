@@ -171,7 +171,7 @@ module lsc_dec_model_tests;
       if (!quiet && parity_rounds && ((r / (4 * distance)) % 2 == 0 ?
           phase == merge_start : phase == merge_start + merge_rounds))
         repeat (source.draw_below(limit + 1)) source.random_error(seam_number == 1 ? 0 : 1);
-      if (erasures && source.draw_below(8) == 0) source.erase_word(source.draw_below(NumWords));
+      if (erasures && source.draw_below(8) == 0) source.erase_word(source.draw_below(ErasureWords));
       if (erasures && source.draw_below(64) == 0) source.lose_round();
       feed_round(model, source);
     end

@@ -159,7 +159,7 @@ end)
   for (int round = 'h14; round < 'h40; round += 4) begin
     int slot;
     slot = pick_slot(round % 2);
-    injections.push_back('{round: round, kind: 2, index: slot / 64});
+    injections.push_back('{round: round, kind: 2, index: slot / ErasureWordBits});
     injections.push_back('{round: round - 1 + $urandom_range(2), kind: 1, index: slot});
   end
   build_plan(16'h0010, 64);

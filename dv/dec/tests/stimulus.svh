@@ -221,8 +221,8 @@ typedef struct {
   int split_id;
 } surgery_t;
 
-// A directed error in a round: kind 0 data, 1 measurement, 2 erased word,
-// 3 lost round
+// A directed error in a round: kind 0 data, 1 measurement, 2 erased 16-slot
+// word, 3 lost round
 typedef struct {
   int round;
   int kind;

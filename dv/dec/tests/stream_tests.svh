@@ -16,8 +16,8 @@ endtask
 `LSC_DEC_TEST("erasures",
               begin
   for (int round = 'h44; round < 'h40 + 60; round += 3) begin
-    injections.push_back('{round: round, kind: 2, index: 0});
-    if ($urandom_range(1)) injections.push_back('{round: round, kind: 2, index: 1});
+    injections.push_back('{round: round, kind: 2, index: $urandom_range(3)});
+    if ($urandom_range(1)) injections.push_back('{round: round, kind: 2, index: $urandom_range(3)});
   end
   stream_setup(4, 4, 64);
   stream_finish();
@@ -338,7 +338,7 @@ end)
   end
   for (int index = 0; index < 12; index++)
     injections.push_back('{round: 'h20 + $urandom_range(count - 1), kind: 2,
-                           index: $urandom_range(NumWords - 1)});
+                           index: $urandom_range(ErasureWords - 1)});
   for (int index = 0; index < 3; index++)
     injections.push_back('{round: 'h20 + $urandom_range(count - 1), kind: 3, index: 0});
   rec_sink.set_backpressure($urandom_range(70));
