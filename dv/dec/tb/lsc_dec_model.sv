@@ -165,7 +165,8 @@ package lsc_dec_model_pkg;
       return 0;
     endfunction
 
-    // Swap check: which listings of a bank are edges; returns the listings that are not
+    // Swap check: which listings of a bank are edges; returns the listings
+    // of valid entries that are not
     function int unsigned check_bank(bit bank);
       int unsigned asym;
       asym = 0;
@@ -174,7 +175,7 @@ package lsc_dec_model_pkg;
         entry = entry_of(1, bank, s);
         for (int i = 0; i < NumNeighbors; i++) begin
           bank_edge_ok[bank][s][i] = 0;
-          if (!entry.neighbor[i].present) continue;
+          if (!entry.valid || !entry.neighbor[i].present) continue;
           bank_edge_ok[bank][s][i] = listing_is_edge(bank, s, i);
           if (!bank_edge_ok[bank][s][i]) asym++;
         end
