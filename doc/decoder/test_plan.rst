@@ -336,9 +336,9 @@ The target tests print their figures at the end of the run, and a target that
 is missed fails its test, which then stands in ``dv/dec/tests/known_issues.list``
 with its figures. The latency tests apply the rule only where every window
 took at most ``C`` x 64 - 64 cycles, which is the specification's condition of
-no backlog, and print their figures either way. The figures below were measured by ``make test BLOCK=dec``,
-seed 1, and were the same in the simulator and in Verilator except where two
-are given.
+no backlog, and print their figures either way. The figures below were
+measured by ``make test BLOCK=dec``, seed 1, and were the same in the
+simulator and in Verilator except where two are given, the simulator's first.
 
 .. list-table::
    :header-rows: 1
@@ -351,21 +351,21 @@ are given.
    * - Worst window decode (``MAX_DECODE``), four distance-15 patches, 0.1%
        noise, ``C = B = 15``
      - at most ``C`` x 64 = 960 cycles
-     - 8,009 cycles for the first window, 198,399 over 20,000 rounds (missed)
+     - 7,966 cycles for the first window, 164,285 over 20,000 rounds (missed)
      - ``keeps_up``
    * - ``ev_tready`` never held, same run
      - 0 cycles
-     - held in 1,259,704 cycles, first 4,097 cycles into the stream; 964 of
+     - held in 1,272,060 cycles, first 4,161 cycles into the stream; 275 of
        20,000 event frames taken by the last round (missed)
      - ``keeps_up``
    * - Record latency, no backlog, frames every 64 cycles
      - by the end of round ``r + W + C + 1``
-     - met at ``C = B = 15`` (572 cycles to spare) and ``C = B = 16`` (513).
-       At ``C = B = 4`` and at ``C = 1``, ``B = 0`` a window took longer than
-       ``C`` x 64 - 64 cycles (320 and 299), so the specification's
-       no-backlog condition did not hold and the rule was not applied; the
-       tests print the figures (no record late at ``C = B = 4``, 18 of 117
-       late at ``C = 1``)
+     - met at ``C = B = 15`` (572 and 623 cycles to spare) and ``C = B = 16``
+       (634). At ``C = B = 4`` and at ``C = 1``, ``B = 0`` a window took
+       longer than ``C`` x 64 - 64 cycles (320 and 296 at ``C = 4``, 299 and
+       247 at ``C = 1``), so the specification's no-backlog condition did not
+       hold and the rule was not applied. The tests print the figures: no
+       record late at ``C = B = 4``, 18 and 19 of 117 late at ``C = 1``
      - ``record_latency_c15_b15``, ``record_latency_c16_b16``,
        ``record_latency``, ``record_latency_c1_b0``
    * - Agreement with the injected errors where the weight per patch and window
