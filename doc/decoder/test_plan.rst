@@ -155,8 +155,12 @@ Tests
      - Random merges, splits and measures over three seams of four patches
      - Operations and frame
    * - ``erasures``
-     - Erased words in many rounds
+     - Erased 16-slot words in many rounds
      - Edges
+   * - ``erasures_high_words``
+     - One of the erasure bits 16 to 18 set in every round, on patches placed
+       above slot 255, in noise, against the model
+     - Event frames, Edges
    * - ``lost_rounds``
      - Lost rounds, one alone and two in a row
      - Detectors

@@ -248,6 +248,7 @@ module lsc_dec_tb;
   `include "target_tests.svh"
   `include "closure_tests.svh"
   `include "ingest_rule_tests.svh"
+  `include "erasure_tests.svh"
 
   initial begin
 `ifdef VERILATOR
