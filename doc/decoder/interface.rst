@@ -196,8 +196,12 @@ mask frame that arrives while 4 are kept is dropped and counted in
 not, every kept mask frame is released whose round is not one of ``r + 1``
 to ``r + 4`` (modulo 65,536), so frames of rounds that are past, and frames
 left from before a restart of the controller's round numbers, never stay
-kept. If two kept frames have the round of
-the event frame, the older one pairs and both are released.
+kept. If two kept frames have the round of the event frame, the older one
+pairs and both are released. An event frame is taken, paired and releases in
+the cycle of its last beat, against the frames kept before that cycle, so a
+mask frame whose last beat comes in the same cycle is neither paired nor
+released by it, and is kept if fewer than 4 frames are kept after the
+release.
 
 Event frames
 ------------
