@@ -200,8 +200,8 @@ kept. If two kept frames have the round of the event frame, the older one
 pairs and both are released. An event frame is taken, paired and releases in
 the cycle of its last beat, against the frames kept before that cycle, so a
 mask frame whose last beat comes in the same cycle is neither paired nor
-released by it, and is kept if fewer than 4 frames are kept after the
-release.
+released by it, and is kept only if fewer than 4 frames were kept before
+that cycle.
 
 Event frames
 ------------
