@@ -274,8 +274,11 @@ task automatic irq_causes(bit load_whole);
   plan[12].send_mask  = 1'b0;
   plan[12].send_event = 1'b0;
   plan[40].send_mask  = 1'b0;
-  plan[46].send_mask  = 1'b0;
-  plan[46].send_event = 1'b0;
+  foreach (plan[index])
+    if (index >= 34 && index % 4 == 2) begin
+      plan[index].send_mask  = 1'b0;
+      plan[index].send_event = 1'b0;
+    end
   if (load_whole) load_graph(1);
   load_asymmetric_bank(900, 60);
   swap_graph(1, 16'h0040 + 16'h4000);
@@ -314,7 +317,7 @@ end)
   irq_causes(1);
 end)
 
-// A window over capacity with the capacity cause enabled alone, IRQ_STATUS
+// Windows over capacity with the capacity cause enabled alone, IRQ_STATUS
 // cleared back to back, and a swap check that shares the graph port with a
 // busy engine
 `LSC_DEC_TEST("closure_capacity_irq",
@@ -323,7 +326,7 @@ end)
   setup_tile('{15, 15, 15, 15}, no_seams, no_seams, no_kinds, 16'h0010, 8, 8);
   load_graph(1);
   noise_rate = 0.03;
-  build_plan(16'h0010, 48);
+  build_plan(16'h0010, 96);
   reg_write(RegIrqEnable, 32'h4);
   reg_write(RegGraphSwap, {15'h0, 1'b1, 16'h0010 + 16'h4000});
   hammer_irq = 1'b1;
@@ -337,6 +340,15 @@ end)
   finish_cleared();
   report_max_decode();
   note($sformatf("%0d windows over capacity", model.counters[CntOverflow]));
+end)
+
+// Send the event and mask frames back to back, faster than the store takes
+// them, so that the event input holds off headers before the store is full
+`LSC_DEC_TEST("closure_frames_back_to_back",
+              begin
+  stream_setup(4, 4, 48);
+  round_cycles = 18;
+  stream_finish();
 end)
 
 `ifdef VERILATOR
