@@ -65,10 +65,10 @@ module lsc_dec_engine_tb;
   int                    layers;
   int                    commit_layers;
   int                    base;
-  bit                    det             [MaxWindow] [NumSlots];
-  bit                    msk             [MaxWindow] [NumSlots];
-  bit                    val             [MaxWindow] [NumSlots];
-  bit                    ers             [MaxWindow] [NumWords];
+  bit                    det             [MaxWindow] [    NumSlots];
+  bit                    msk             [MaxWindow] [    NumSlots];
+  bit                    val             [MaxWindow] [    NumSlots];
+  bit                    ers             [MaxWindow] [ErasureWords];
   bit                    bank_of         [MaxWindow];
   bit                    bvalid          [MaxWindow];
   logic   [NumSlots-1:0] carry;
@@ -218,14 +218,14 @@ module lsc_dec_engine_tb;
             $urandom_range(99) >= fresh_percent;
         val[o][s] = 1'b0;
       end
-      for (int k = 0; k < NumWords; k++) begin
+      for (int k = 0; k < ErasureWords; k++) begin
         ers[o][k] = lost || $urandom_range(99) < erase_percent;
       end
       metas[(base+o)%StoreLayers] = '0;
       metas[(base+o)%StoreLayers].lost = lost;
       metas[(base+o)%StoreLayers].bank = bank;
       metas[(base+o)%StoreLayers].bank_valid = bvalid[o];
-      for (int k = 0; k < NumWords; k++) begin
+      for (int k = 0; k < ErasureWords; k++) begin
         metas[(base+o)%StoreLayers].erased[k] = ers[o][k] && !lost;
       end
     end
@@ -313,12 +313,12 @@ module lsc_dec_engine_tb;
     end else if (e == 4) begin
       r.exists = o > 0 && msk[o-1][s];
       if (r.exists && det[o-1][s]) r.other = vid(o - 1, s);
-      r.weight = (o > 0 && ers[o-1][s/WordBits]) ? 0 : 2;
+      r.weight = (o > 0 && ers[o-1][s/ErasureWordBits]) ? 0 : 2;
       r.key = (longint'(3) << 40) | (longint'(o - 1) << 10) | longint'(s);
     end else if (e == 5) begin
       r.exists = 1'b1;
       if (o + 1 < layers && det[o+1][s]) r.other = vid(o + 1, s);
-      r.weight = ers[o][s/WordBits] ? 0 : 2;
+      r.weight = ers[o][s/ErasureWordBits] ? 0 : 2;
       r.key = (longint'(3) << 40) | (longint'(o) << 10) | longint'(s);
     end else begin
       r.exists = entries[bank_of[o]][s].bnd;
@@ -566,14 +566,14 @@ module lsc_dec_engine_tb;
   endtask
 
   int debug = 0;
-  int eng_cycles [ 8];
-  int grow_cycles[32];
-  int peel_cycles[16];
+  int eng_cycles [int];
+  int grow_cycles[int];
+  int peel_cycles[int];
   always @(posedge clk) begin
     if (rst_n && u_dut.state_q != 0 && u_dut.state_q != 1) begin
-      eng_cycles[u_dut.state_q]++;
-      if (u_dut.state_q == 2) grow_cycles[u_dut.u_grow.state_q]++;
-      if (u_dut.state_q == 3) peel_cycles[u_dut.u_peel.state_q]++;
+      eng_cycles[int'(u_dut.state_q)]++;
+      if (u_dut.state_q == 2) grow_cycles[int'(u_dut.u_grow.state_q)]++;
+      if (u_dut.state_q == 3) peel_cycles[int'(u_dut.u_peel.state_q)]++;
     end
   end
   always @(posedge clk) begin
@@ -607,7 +607,8 @@ module lsc_dec_engine_tb;
       if (cycles > Watchdog) begin
         $error("%s: window did not end (states %0d %0d %0d %0d)", name, u_dut.state_q,
                u_dut.u_grow.state_q, u_dut.u_peel.state_q, u_dut.u_fetch.state_q);
-        $fatal(1, "engine: FAILED");
+        $display("FAIL lsc_dec_engine_tb");
+        $fatal(1, "engine: window watchdog");
       end
     end
     got_overflow = win.overflow;
@@ -688,7 +689,7 @@ module lsc_dec_engine_tb;
     for (int t = 0; t < ($test$plusargs("sparse_only") ? 0 : 2); t++) begin
       build_window(t == 0 ? 8 : 32, t == 0 ? 4 : 16, 0, 0, 0, 0);
       for (int o = 0; o < layers; o++) begin
-        for (int k = 0; k < NumWords; k++) ers[o][k] = 1'b0;
+        for (int k = 0; k < ErasureWords; k++) ers[o][k] = 1'b0;
         metas[(base+o)%StoreLayers].erased = '0;
         metas[(base+o)%StoreLayers].lost   = 1'b0;
       end
@@ -715,8 +716,12 @@ module lsc_dec_engine_tb;
 
     $display("engine: %0d correction edges, %0d with a carried defect", total_beats, carry_beats);
     $display("engine: %0d errors, longest window %0d cycles", errors, max_cycles);
-    if (errors != 0) $error("engine: FAILED");
-    else $display("engine: PASSED");
+    if (errors != 0) begin
+      $error("engine: %0d windows differ from the reference", errors);
+      $display("FAIL lsc_dec_engine_tb");
+    end else begin
+      $display("PASS lsc_dec_engine_tb");
+    end
     $finish;
   end
 
