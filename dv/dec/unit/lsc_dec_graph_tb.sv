@@ -135,7 +135,8 @@ module lsc_dec_graph_tb;
           end
         end
         table_edge[bank][u][i] = edge_ok && reverse;
-        if (listing.present && !table_edge[bank][u][i]) begin
+        // Count unused listings of entries with VALID set only
+        if (table_entry[bank][u].valid && listing.present && !table_edge[bank][u][i]) begin
           asym_expected++;
         end
       end
@@ -244,8 +245,11 @@ module lsc_dec_graph_tb;
     int   cycles;
     logic bank_valid;
     logic bank;
+    int   seed;
 
-    void'($urandom(Seed));
+    // Draw the tables from the run's seed
+    if (!$value$plusargs("seed=%d", seed)) seed = Seed;
+    void'($urandom(seed));
     errors = 0;
     asym_seen = 0;
     stall_percent = 0;
@@ -348,9 +352,10 @@ module lsc_dec_graph_tb;
     if (!bank_valid || bank != 1'b1) fail("swap not applied at the check time");
 
     if (errors == 0) begin
-      $display("graph: PASS");
+      $display("PASS lsc_dec_graph_tb");
     end else begin
-      $error("graph: FAIL with %0d errors", errors);
+      $error("graph: %0d errors", errors);
+      $display("FAIL lsc_dec_graph_tb");
     end
     $finish;
   end
