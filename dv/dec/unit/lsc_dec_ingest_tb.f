@@ -1,3 +1,4 @@
+-f rtl/lsc_dec_sram_models.f
 rtl/lsc_dec_pkg.sv
 rtl/lsc_dec_cfg_if.sv
 rtl/lsc_dec_gword_if.sv

@@ -9,17 +9,17 @@ module lsc_dec_ingest_tb;
   typedef logic [NumSlots-1:0] slot_vec_t;
 
   typedef struct {
-    round_t                 round;
-    session_t               session;
-    logic                   lost;
-    logic                   first;
-    logic                   last;
-    logic [NumWords-1:0]    erased;
-    logic [NumWords-1:0]    defect_words;
-    layer_op_t [NumCtx-1:0] ops;
-    slot_vec_t              mask;
-    slot_vec_t              detector;
-    slot_vec_t              defect;
+    round_t                  round;
+    session_t                session;
+    logic                    lost;
+    logic                    first;
+    logic                    last;
+    logic [ErasureWords-1:0] erased;
+    logic [NumWords-1:0]     defect_words;
+    layer_op_t [NumCtx-1:0]  ops;
+    slot_vec_t               mask;
+    slot_vec_t               detector;
+    slot_vec_t               defect;
   } layer_t_exp;
 
   typedef struct {
@@ -177,7 +177,7 @@ module lsc_dec_ingest_tb;
     layer.session = header[63:56];
     layer.lost = header[16] || malformed;
     layer.last = 1'b0;
-    layer.erased = beat_count > 1 ? beats[1][NumWords-1:0] : '0;
+    layer.erased = beat_count > 1 ? beats[1][ErasureWords-1:0] : '0;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       layer.ops[ctx].valid = header[20+ctx];
       layer.ops[ctx].id = header[24+8*ctx+:8];
@@ -654,8 +654,12 @@ module lsc_dec_ingest_tb;
     $display(
         "ingest_tb: headers held %0d cycles with the store full, %0d cycles behind short frames",
         full_holds, backlog_holds);
-    if (errors == 0) $display("ingest_tb: PASS");
-    else $error("ingest_tb: FAIL, %0d errors", errors);
+    if (errors == 0) begin
+      $display("PASS lsc_dec_ingest_tb");
+    end else begin
+      $error("ingest_tb: %0d errors", errors);
+      $display("FAIL lsc_dec_ingest_tb");
+    end
     $finish;
   end
 
