@@ -7,23 +7,23 @@ module lsc_dec_ram_tb;
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned Cycles = 20000;
 
-  logic             clk;
-  logic             wr_en;
-  logic [AddrW-1:0] wr_addr;
-  logic [Width-1:0] wr_data;
-  logic [Width-1:0] wr_mask;
-  logic             rd_en;
-  logic [AddrW-1:0] rd_addr;
-  logic [Width-1:0] rd_data;
-  logic             en;
-  logic             we;
-  logic [Width-1:0] rdata;
+  logic                    clk;
+  logic                    wr_en;
+  logic        [AddrW-1:0] wr_addr;
+  logic        [Width-1:0] wr_data;
+  logic        [Width-1:0] wr_mask;
+  logic                    rd_en;
+  logic        [AddrW-1:0] rd_addr;
+  logic        [Width-1:0] rd_data;
+  logic                    en;
+  logic                    we;
+  logic        [Width-1:0] rdata;
 
-  logic [Width-1:0] model_2p   [Depth];
-  logic [Width-1:0] model_1p   [Depth];
-  logic [Width-1:0] expect_2p;
-  logic [Width-1:0] expect_1p;
-  int unsigned      errors;
+  logic        [Width-1:0] model_2p  [Depth];
+  logic        [Width-1:0] model_1p  [Depth];
+  logic        [Width-1:0] expect_2p;
+  logic        [Width-1:0] expect_1p;
+  int unsigned             errors;
 
   lsc_dec_ram_1r1w #(
       .Depth(Depth),
@@ -118,9 +118,10 @@ module lsc_dec_ram_tb;
     end
 
     if (errors == 0) begin
-      $display("ram_tb: PASS");
+      $display("PASS lsc_dec_ram_tb");
     end else begin
-      $error("ram_tb: FAIL, %0d mismatches", errors);
+      $error("ram_tb: %0d mismatches", errors);
+      $display("FAIL lsc_dec_ram_tb");
     end
     $finish;
   end

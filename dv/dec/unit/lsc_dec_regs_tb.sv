@@ -278,9 +278,10 @@ module lsc_dec_regs_tb;
     check_reg(AddrOpData, 32'h0);
 
     if (errors == 0) begin
-      $display("regs: PASS");
+      $display("PASS lsc_dec_regs_tb");
     end else begin
-      $error("regs: FAIL with %0d errors", errors);
+      $error("regs: %0d errors", errors);
+      $display("FAIL lsc_dec_regs_tb");
     end
     $finish;
   end
