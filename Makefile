@@ -339,6 +339,45 @@ echo "$$passed passed, $$failed failed"
 endef
 export TEST_SUMMARY
 
+# Unit testbenches, run in the simulator outside the per-change checks. Each
+# testbench has a file list of its own name and is judged like a test run.
+ifeq ($(BLOCK),dec)
+UNIT_DIR := dv/dec/unit
+endif
+UNIT_SEEDS := 1 2 3
+UNIT_TESTS = $(if $(UNIT_DIR),$(sort $(basename $(notdir $(wildcard $(UNIT_DIR)/*_tb.f)))))
+UNIT_RESULTS = $(foreach test,$(UNIT_TESTS), \
+	$(patsubst %,$(BUILD)/unit/runs/$(test).%.result,$(UNIT_SEEDS)))
+
+.PHONY: unit-test unit-runs
+
+unit-test:
+	@$(call need,$(SIM_TOOL) timeout)
+	@if [ -z "$(UNIT_TESTS)" ]; then echo "unit-test: block $(BLOCK) has no unit testbenches"; exit 1; fi
+	@rm -rf $(BUILD)/unit/runs
+	@echo "unit-test: $(words $(UNIT_TESTS)) testbenches on seeds $(UNIT_SEEDS) in the simulator"
+	@status=0; \
+	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) unit-runs || status=$$?; \
+	passed=0; failed=0; \
+	for result in $(UNIT_RESULTS); do \
+		if [ -s $$result ] && [ "$$(cut -d' ' -f1 $$result)" = PASS ]; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); echo "  FAIL   $$(cat $$result 2> /dev/null || echo "$$result: no result")"; fi; \
+	done; \
+	echo "unit-test: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$status -eq 0 ]
+
+unit-runs: $(UNIT_RESULTS)
+
+# Give every run its testbench's own top and file list, and a compile cache
+# apart from the one of make test
+$(BUILD)/unit/runs/%.result: TB_TOP = $(call run_name,$*)
+$(BUILD)/unit/runs/%.result: SIM_LISTS = $(UNIT_DIR)/$(call run_name,$*).f
+$(BUILD)/unit/runs/%.result: TB_DEFINES =
+$(BUILD)/unit/runs/%.result: TB_C_SOURCES =
+$(BUILD)/unit/runs/%.result: SIM_CACHE = $(BUILD)/unit/cache
+$(BUILD)/unit/runs/%.result:
+	$(call run_test,sim,$(call sim_run,$(call run_seed,$*)) +seed=$(call run_seed,$*),$(SIM_ERROR_PATTERN))
+
 # Formatting
 
 format:
