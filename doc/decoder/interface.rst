@@ -174,8 +174,7 @@ beat with ``mask_last`` high, so that it never takes the tail of a frame as a
 whole one. The event input likewise drops the beats that it accepts up to and
 including the first with ``ev_tlast`` high, without counting them, and takes
 the beat after that as the header of a frame. A frame that is whole when the
-reset ends is therefore dropped too, and the next one starts a flush as a gap
-in round numbers.
+reset ends is therefore dropped too.
 
 Frames
 ======
@@ -359,7 +358,9 @@ stored whose round is the named round or later in serial order (the round
 difference modulo 65,536 below 32,768) uses the named bank, and so does every
 later layer, until the next swap. Until then layers use the bank that was
 active. A swap request made while another is pending replaces it, and its
-check starts again. Every layer records the bank it uses, and a layer is
+check starts again. When a ``GRAPH_SWAP`` write completes within a few cycles
+of the header of a layer that the pending swap would take, the order of the
+two is free: that layer uses the bank of either request. Every layer records the bank it uses, and a layer is
 decoded with the bank that it recorded.
 
 A bank is in use while it is active, while a stored layer names it, or while a
