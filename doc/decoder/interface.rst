@@ -360,7 +360,8 @@ later layer, until the next swap. Until then layers use the bank that was
 active. A swap request made while another is pending replaces it, and its
 check starts again. When a ``GRAPH_SWAP`` write completes within a few cycles
 of the header of a layer that the pending swap would take, the order of the
-two is free: that layer uses the bank of either request. Every layer records the bank it uses, and a layer is
+two is free: that layer uses either the pending swap's bank or the bank that
+was active, and the new request is then pending. Every layer records the bank it uses, and a layer is
 decoded with the bank that it recorded.
 
 A bank is in use while it is active, while a stored layer names it, or while a
