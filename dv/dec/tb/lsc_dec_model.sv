@@ -67,6 +67,7 @@ package lsc_dec_model_pkg;
     // Mask monitor
     bit            mask_synced;
     mask_frame_t   kept_masks       [       $];
+    realtime       kept_arrival     [       $];
 
     // Ingest state
     bit            event_dropping;
@@ -123,6 +124,7 @@ package lsc_dec_model_pkg;
       swap_asym = 0;
       mask_synced = 0;
       kept_masks.delete();
+      kept_arrival.delete();
       event_dropping = 1;
       running = '0;
       previous_mask = '0;
@@ -247,15 +249,18 @@ package lsc_dec_model_pkg;
         return;
       end
       kept_masks.push_back(frame);
+      kept_arrival.push_back($realtime);
     endfunction
 
-    // Find the oldest kept mask of a round, then release the kept masks
+    // Find the oldest kept mask of a round, then release the kept masks. A
+    // mask frame that ended in the cycle of the event frame's last beat is
+    // neither paired nor released, so it is skipped by its arrival time.
     function bit pair_mask(round_t round, output slot_vec_t mask);
       bit found;
       found = 0;
       mask  = '0;
       foreach (kept_masks[i])
-      if (kept_masks[i].round == round) begin
+      if (kept_masks[i].round == round && kept_arrival[i] != $realtime) begin
         mask  = kept_masks[i].mask;
         found = 1;
         break;
@@ -267,12 +272,17 @@ package lsc_dec_model_pkg;
     // Release every kept mask whose round is not one of r + 1 to r + 4
     function void release_masks(round_t round);
       mask_frame_t kept[$];
+      realtime arrival[$];
       foreach (kept_masks[i]) begin
         round_t ahead;
         ahead = kept_masks[i].round - round;
-        if (ahead >= 16'd1 && ahead <= 16'd4) kept.push_back(kept_masks[i]);
+        if ((ahead >= 16'd1 && ahead <= 16'd4) || kept_arrival[i] == $realtime) begin
+          kept.push_back(kept_masks[i]);
+          arrival.push_back(kept_arrival[i]);
+        end
       end
-      kept_masks = kept;
+      kept_masks   = kept;
+      kept_arrival = arrival;
     endfunction
 
     // No kept mask of the round: the previous stored layer's mask, every

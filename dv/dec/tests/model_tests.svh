@@ -39,13 +39,14 @@ module lsc_dec_model_tests;
   endfunction
 
   // Feed one round of the error source to the model
-  function automatic void feed_round(lsc_dec_model model, lsc_dec_errors source);
+  task automatic feed_round(lsc_dec_model model, lsc_dec_errors source);
     mask_frame_t  mask;
     event_frame_t frame;
     source.finish_round(mask, frame);
     model.mask_frame(mask);
+    #1;
     model.event_frame(frame);
-  endfunction
+  endtask
 
   // Compare every record with the truth, and the total frame flips
   function automatic void compare_truth(lsc_dec_model model, lsc_dec_errors source, string name);
@@ -329,11 +330,13 @@ module lsc_dec_model_tests;
     lsc_dec_model model;
     event_frame_t frame;
     graph_entry_t entry;
+    int unsigned  no_mask;
     $display("rules: start");
     model = new();
 
     // First mask frame after reset is ignored, a fifth kept one is dropped
     for (int r = 0; r < 6; r++) model.mask_frame(make_mask_frame(16'(r), '1));
+    #1;
     check(model.kept_masks.size() == 4 && model.counters[CntMaskDrop] == 1, "rules: mask keeping");
 
     // First event frame after reset is dropped and counts nothing
@@ -361,6 +364,7 @@ module lsc_dec_model_tests;
     // Unpaired frame of round 6 releases a mask of round 40, keeps round 8
     model.mask_frame(make_mask_frame(16'd8, '1));
     model.mask_frame(make_mask_frame(16'd40, '1));
+    #1;
     frame.round  = 16'd6;
     frame.events = '0;
     model.event_frame(frame);
@@ -404,7 +408,14 @@ module lsc_dec_model_tests;
     frame.raw_beats = 0;
     frame.parity = 4'b0001;
     frame.op[0] = 8'd9;
+
+    // A mask frame that ends in the cycle of its event frame is kept, not paired
+    #1;
+    no_mask = model.counters[CntNoMask];
+    model.mask_frame(make_mask_frame(16'd11, '1));
     model.event_frame(frame);
+    check(model.counters[CntNoMask] == no_mask + 1 && model.kept_masks.size() == 1,
+          "rules: mask frame in the cycle of its event frame");
     model.flush();
     check(model.counters[CntNoSeam] == 1 && model.causes[CauseOperation], "rules: seam 0");
     check(model.records.size() == 1 && model.records[0] == make_record(8'd9, 0, 0),
@@ -498,6 +509,7 @@ module lsc_dec_model_tests;
       frame.erasure_flag = 1;
       for (int s = 0; s < 896; s++) frame.events[s] = source.draw_below(100) == 0;
       model.mask_frame(make_mask_frame(16'(r), tile.all_patches_mask()));
+      #1;
       model.event_frame(frame);
     end
     model.flush();
