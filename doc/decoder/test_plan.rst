@@ -310,6 +310,14 @@ these rules too.
        the frames of 0xFFFF and 0x0003 have no mask and those of 0x0000 to
        0x0002 pair. ``CNT_NO_MASK`` is compared after each step.
      - Mask frames
+   * - ``mask_in_event_last_cycle``
+     - Mask frames whose last beat comes in the cycle of an event frame's
+       last beat (the test checks that they do). One of the event frame's
+       round is neither paired nor released and is released by the next
+       event frame, one two rounds ahead stays kept and pairs, and a fifth
+       is dropped although the event frame releases a kept one in that
+       cycle.
+     - Mask frames
    * - ``reset_in_event_frame``
      - A reset of the decoder after the seventh beat of an event frame whose
        event beats would list operations if taken as a header. The 11 beats

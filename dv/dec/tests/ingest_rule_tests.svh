@@ -340,6 +340,72 @@ task automatic flush_in_dropped_run();
   expect_counter(RegCntMalformed, 0);
 endtask
 
+// Cycles of the last mask beat and the last event beat, for the test below
+longint last_mask_cycle;
+longint last_event_cycle;
+
+always @(posedge clk) begin
+  if (mask_valid === 1'b1 && mask_last === 1'b1) last_mask_cycle <= cycle;
+  if (ev_tvalid === 1'b1 && ev_tready === 1'b1 && ev_tlast === 1'b1) last_event_cycle <= cycle;
+end
+
+// Send the event frame of plan entry event_index and a mask frame whose last
+// beat comes in the cycle of the event frame's last beat
+task automatic same_cycle_frames(int event_index, mask_frame_t mask);
+  put_event_frame(plan[event_index].frame, EventFrameBeats, EventFrameBeats - 1);
+  repeat (2) @(negedge clk);
+  put_mask_frame(mask);
+  event_bfm.wait_idle();
+  mask_bfm.wait_idle();
+  wait_cycles(4);
+  if (last_mask_cycle != last_event_cycle)
+    fail($sformatf(
+         "the last mask beat came in cycle %0d and the last event beat in %0d, not together",
+         last_mask_cycle,
+         last_event_cycle
+         ));
+  wait_cycles(60);
+endtask
+
+// A mask frame whose last beat comes with the last beat of the event frame
+// of its round is not paired, stays kept, and is released by the next event
+// frame; one of a round two ahead stays kept and pairs later, and a fifth
+// is dropped although the event frame releases one in the same cycle
+task automatic same_cycle_run();
+  stream_setup(4, 4, 40);
+  stream_plan(0, 10);
+
+  note("mask frame of round 4a ends with the event frame of round 4a");
+  same_cycle_frames(10, plan[10].mask);
+  check_counters(1);
+  expect_counter(RegCntNoMask, 1);
+
+  note("mask frame of round 4d ends with the event frame of round 4b");
+  put_mask_frame(plan[12].mask);
+  mask_bfm.wait_idle();
+  same_cycle_frames(11, plan[13].mask);
+  check_counters(1);
+  expect_counter(RegCntNoMask, 2);
+  event_frame_alone(12);
+  event_frame_alone(13);
+  check_counters(1);
+  expect_counter(RegCntNoMask, 2);
+
+  note("mask frames of 4e to 51 kept, one of 52 ends with the event frame of 4e");
+  for (int index = 14; index < 18; index++) put_mask_frame(plan[index].mask);
+  mask_bfm.wait_idle();
+  same_cycle_frames(14, plan[18].mask);
+  check_counters(1);
+  expect_counter(RegCntMaskDrop, 1);
+  for (int index = 15; index < 19; index++) event_frame_alone(index);
+  check_counters(1);
+  expect_counter(RegCntNoMask, 3);
+  stream_plan(19);
+  finish_run();
+  expect_counter(RegCntMaskDrop, 1);
+  expect_counter(RegCntNoMask, 3);
+endtask
+
 `LSC_DEC_TEST("no_mask_nonzero_results",
               begin
   no_mask_run();
@@ -368,4 +434,9 @@ end)
 `LSC_DEC_TEST("flush_in_dropped_beats",
               begin
   flush_in_dropped_run();
+end)
+
+`LSC_DEC_TEST("mask_in_event_last_cycle",
+              begin
+  same_cycle_run();
 end)
