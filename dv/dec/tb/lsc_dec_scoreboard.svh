@@ -376,19 +376,22 @@ always @(posedge clk) begin
   end
 `endif
   if (rst_n === 1'b1 && model != null) begin
+    bit mask_done;
+    bit event_done;
+    mask_frame_t frame;
+    mask_done  = 1'b0;
+    event_done = 1'b0;
     if (mask_valid === 1'b1) begin
       mask_beats.push_back(mask_data);
       if (mask_last === 1'b1) begin
-        mask_frame_t frame;
         frame.round = mask_beats[0][15:0];
         frame.mask  = '0;
         for (int word = 0; word < NumWords && word + 1 < mask_beats.size(); word++)
         frame.mask[WordBits*word+:WordBits] = mask_beats[word+1];
         frame.beats = mask_beats.size();
-        model.mask_frame(frame);
+        mask_done   = 1'b1;
         mask_frames_seen++;
         mask_beats.delete();
-        pull_predictions();
       end
     end
     if (swap_check_end >= 0 && cycle >= swap_check_end) begin
@@ -405,17 +408,29 @@ always @(posedge clk) begin
         event_header_round.push_back(ev_tdata[15:0]);
       end
       event_beats.push_back(ev_tdata);
-      if (ev_tlast === 1'b1 || event_beats.size() == EventFrameBeats) begin
-        model.event_frame(event_frame_decode(event_beats, ev_tlast === 1'b1));
-        event_frames_seen++;
-        event_beats.delete();
-        if (flush_deferred) begin
-          model.flush();
-          flush_deferred = 1'b0;
-        end
-        pull_predictions();
+      event_done = ev_tlast === 1'b1 || event_beats.size() == EventFrameBeats;
+    end
+
+    // A mask frame that ends in the cycle of an event frame's last beat is
+    // kept against the frames kept before that cycle, and the event frame
+    // neither pairs nor releases it. So a mask frame that finds 4 kept goes
+    // to the model first, to be dropped, and any other goes after the event
+    // frame.
+    if (mask_done && (!event_done || model.kept_masks.size() >= MaskKeep)) begin
+      model.mask_frame(frame);
+      mask_done = 1'b0;
+    end
+    if (event_done) begin
+      model.event_frame(event_frame_decode(event_beats, ev_tlast === 1'b1));
+      event_frames_seen++;
+      event_beats.delete();
+      if (flush_deferred) begin
+        model.flush();
+        flush_deferred = 1'b0;
       end
     end
+    if (mask_done) model.mask_frame(frame);
+    if (mask_valid === 1'b1 || event_done) pull_predictions();
   end
 end
 
