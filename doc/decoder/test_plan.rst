@@ -9,6 +9,9 @@ the record and frame streams with random backpressure. A reference model,
 written from the interface specification, is fed from monitors at the ports:
 it sees every mask frame and every event frame as the decoder delimits them,
 and every register write that it needs, in the order in which they complete.
+A mask frame that ends in the cycle of an event frame's last beat reaches the
+model after that event frame, unless 4 mask frames were kept before that
+cycle, so that the model applies the order that Mask frames gives.
 A scoreboard compares every record and every frame beat that the decoder
 sends with the model's prediction, in order. Tests compare the counters and
 ``IRQ_STATUS`` with the model when a run ends.
