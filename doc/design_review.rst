@@ -239,7 +239,8 @@ The decoder plan was reviewed in the same way before its design started, and
 rows D1 to D6 are those findings, each fixed in the plan that the decoder
 interface specification follows. The specification was then reviewed again by
 a reviewer who had no part in it, against the requirements and the plan, and
-rows D7 to D18 are that review's findings. Each row names the test in
+rows D7 to D18 are that review's findings. Rows D19 and D20 were found later
+by the system test. Each row names the test in
 ``dv/dec/tests/tests.list`` that would fail without its fix. A finding that
 is not fixed yet is listed in ``dv/dec/tests/known_issues.list`` with its
 reason.
@@ -310,10 +311,10 @@ reason.
        sent real events. Every X stabilizer whose result is 1 then gives a
        false defect, in this round and at every later lost round.
      - serious
-     - Not fixed yet. The fix keeps the event bits of a frame with no mask
-       frame and erases every word, and applies the lost-layer rule only to
-       the controller's lost flag.
-     - known issue ``decoder_lost_layer_results``
+     - A frame with no mask frame keeps its event bits and the running
+       results, takes the previous mask and has every word erased. Only the
+       controller's lost flag and a malformed frame give a lost layer.
+     - ``no_mask_nonzero_results``
    * - D8
      - A reset of the decoder alone, a round gap or ``CTRL.FLUSH`` under
        traffic clears the running results and the previous mask while the
@@ -329,9 +330,9 @@ reason.
        the next beat it takes is read as a header, so records go out for
        operation IDs made of event bits.
      - serious
-     - Not fixed yet. The fix drops beats up to the next ``ev_tlast`` after a
-       reset and after a frame cut at 18 beats.
-     - known issue ``decoder_mid_frame_header``
+     - After a reset and after a frame cut at its 18th beat, the input drops
+       beats up to the next ``ev_tlast`` without counting them.
+     - ``reset_in_event_frame``, ``long_event_frames``
    * - D10
      - ``C`` changes from 4 to 2 between windows, and a window origin of
        ``kC`` decodes two layers again and sends their records twice.
@@ -353,9 +354,9 @@ reason.
        of rounds that never come fill the keep, so every later frame is
        dropped and every layer is lost.
      - serious
-     - Not fixed yet. The fix releases kept frames on every event frame,
-       paired or not, and on a gap or session flush.
-     - known issue ``decoder_stale_masks``
+     - Every event frame of round ``r``, paired or not, releases the kept
+       frames whose round is not one of ``r + 1`` to ``r + 4``.
+     - ``stale_masks_after_round_restart``, ``mask_release_window``
    * - D13
      - After a reset of the decoder alone, the graph must be written again
        and checked (at least 177 rounds), and the operation table is empty,
@@ -399,3 +400,19 @@ reason.
      - minor
      - Not fixed yet. ``STATUS`` shows the active bank and a pending swap.
      - known issue ``decoder_bank_status``
+   * - D19
+     - The controller's erasure beat has one bit for each 16-slot word, and
+       the decoder read bits 15:0 as 64-slot words, so an erased controller
+       word gave weight 0 to the time edges of the wrong 64 slots and words
+       16 to 63 were ignored. Found by the system test's author reading both
+       interfaces.
+     - serious
+     - The decoder reads all 64 bits, one for each 16-slot word.
+     - ``erasures``, ``erasures_high_words``
+   * - D20
+     - After a reset only part of a bank is written again, and the swap check
+       counted the listings that the old words of entries without VALID still
+       hold, thousands of them where a RAM starts with random contents.
+     - minor
+     - Listings of an entry without VALID are neither used nor counted.
+     - ``closure_irq_causes``, ``sys_graph_after_reset``
