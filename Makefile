@@ -13,7 +13,7 @@ BLOCKS := ctl dec
 TEST_BLOCKS := ctl dec sys
 COVERAGE_BLOCKS := ctl
 FORMAL_BLOCKS := ctl
-MUTANT_BLOCKS := ctl
+MUTANT_BLOCKS := ctl dec
 BLOCK ?= ctl
 RESET_PORT := rst_n
 
