@@ -5,26 +5,75 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := all
 MAKEFLAGS += --no-print-directory
 
-# Design and testbench
-TOP := lsc_top
+# Blocks. Every check below runs once for each block, and BLOCK names one
+# block to run alone. The decoder joins coverage, the proofs and the mutant
+# runs once its own tests pass.
+BLOCKS := ctl dec
+# The system test joins the two blocks and has tests of its own only
+TEST_BLOCKS := ctl dec sys
+COVERAGE_BLOCKS := ctl
+FORMAL_BLOCKS := ctl
+MUTANT_BLOCKS := ctl dec
+BLOCK ?= ctl
 RESET_PORT := rst_n
+
+ifeq ($(BLOCK),dec)
+# Decoder design and testbench
+TOP := lsc_dec_top
+RTL_LIST := rtl/lsc_dec.f
+# Simulation models of the SRAM macros, read by lint and simulation only
+MODEL_LISTS := rtl/lsc_dec_sram_models.f
+CHECKER_LIST := rtl/lsc_dec_checkers.f
+TB_LIST := dv/lsc_dec_tb.f
+TB_TOP := lsc_dec_tb
+TB_C_SOURCES :=
+TB_DEFINES :=
+TEST_LIST := dv/dec/tests/tests.list
+KNOWN_ISSUES := dv/dec/tests/known_issues.list
+VERILATOR_WAIVERS := rtl/lint/lsc_dec.vlt
+SLANG_WAIVERS := rtl/lint/slang_dec.f
+BLOCK_BUILD := /dec
+else ifeq ($(BLOCK),sys)
+# Controller and decoder together. The testbench's file list reads both
+# blocks' design, model and checker lists itself.
+TOP := lsc_dec_top
+RTL_LIST :=
+MODEL_LISTS :=
+CHECKER_LIST :=
+TB_LIST := dv/lsc_sys_tb.f
+TB_TOP := lsc_sys_tb
+TB_C_SOURCES :=
+TB_DEFINES :=
+TEST_LIST := dv/sys/tests/tests.list
+KNOWN_ISSUES := dv/sys/tests/known_issues.list
+VERILATOR_WAIVERS := rtl/lint/lsc_dec.vlt
+SLANG_WAIVERS := rtl/lint/slang_dec.f
+BLOCK_BUILD := /sys
+else ifeq ($(BLOCK),ctl)
+# Controller design and testbench
+TOP := lsc_top
 RTL_LIST := rtl/lsc.f
+MODEL_LISTS :=
 CHECKER_LIST := rtl/checkers.f
 TB_LIST := dv/tb.f
 TB_TOP := tb
-SIM_LISTS = $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST)
 # The register header check reads sw/lsc_regs.h through this C file
 TB_C_SOURCES := dv/tests/regs_header.c
 TB_DEFINES := +define+REGS_HEADER_C
 TEST_LIST := dv/tests/tests.list
 KNOWN_ISSUES := dv/tests/known_issues.list
-
-# Lint waivers
 VERILATOR_WAIVERS := rtl/lint/lsc.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
+BLOCK_BUILD :=
+else
+$(error BLOCK must be one of $(BLOCKS))
+endif
+LINT_LISTS = $(MODEL_LISTS) $(RTL_LIST)
+MODEL_FILES = $(if $(MODEL_LISTS),$(shell sed -e 's://.*::' $(MODEL_LISTS)))
+SIM_LISTS = $(MODEL_LISTS) $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST)
 
 # Build settings
-BUILD := build
+BUILD := build$(BLOCK_BUILD)
 ifndef JOBS
 JOBS := $(shell nproc)
 endif
@@ -34,8 +83,12 @@ TEST_TIMEOUT ?= 2400
 PDK_ROOT ?= /opt/pdk
 SG13G2_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SLOW_LIB = $(SG13G2_CELLS)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+# Liberty views of the SRAM macros that the block's models stand for
+SG13G2_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = $(filter RM_IHPSG13_%,$(notdir $(basename $(MODEL_FILES))))
+MACRO_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SG13G2_SRAM)/lib/$(macro)_slow_1p08V_125C.lib)
 TECH_LEF = $(SG13G2_CELLS)/lef/sg13g2_tech.lef
-SDC := syn/lsc_top.sdc
+SDC := syn/$(TOP).sdc
 # Read by synthesis alone, after the SDC, to aim for the layout's setup margin
 SYNTH_MARGIN_SDC := syn/lsc_top_margin.sdc
 # Keep synthesis off the cells that the stock IHP platform of the layout flow
@@ -50,7 +103,15 @@ include tools/tools.mk
 # its tests take to run.
 VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_BIN := $(VERILATOR_DIR)/obj/V$(TB_TOP)
+# Each block's coverage exclusions, and its instances in the testbench whose
+# cover points count together
+ifeq ($(BLOCK),dec)
+COVERAGE_EXCLUSIONS := scripts/coverage/dec_exclusions.vlt
+COVERAGE_SCOPES := lsc_dec_tb.dut
+else
 COVERAGE_EXCLUSIONS := scripts/coverage/exclusions.vlt
+COVERAGE_SCOPES := tb.dut_a tb.dut_b
+endif
 VERILATOR_FLAGS := --binary --assert --timing --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -j $(JOBS) \
 	--coverage-line --coverage-user $(COVERAGE_EXCLUSIONS) --output-groups 0 \
@@ -84,9 +145,45 @@ need = for tool in $(1); do \
 
 all: lint elab test
 
-# Lint
+# Run one check for each block, every block even after one has failed. A
+# BLOCK given on the command line runs that block alone.
+pick_blocks = $(if $(filter command line,$(origin BLOCK)),$(BLOCK),$(1))
+define for_blocks
+	@status=0; failed=""; \
+	for block in $(2); do \
+		echo "$(1): block $$block"; \
+		$(MAKE) BLOCK=$$block block-$(1) || { status=1; failed="$$failed $$block"; }; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "$(1): FAILED for$$failed"; fi; \
+	exit $$status
+endef
+
+.PHONY: block-lint block-elab block-test block-coverage block-mutants block-formal block-synth
 
 lint:
+	$(call for_blocks,lint,$(call pick_blocks,$(BLOCKS)))
+
+elab:
+	$(call for_blocks,elab,$(call pick_blocks,$(BLOCKS)))
+
+test:
+	$(call for_blocks,test,$(call pick_blocks,$(TEST_BLOCKS)))
+
+coverage:
+	$(call for_blocks,coverage,$(call pick_blocks,$(COVERAGE_BLOCKS)))
+
+formal:
+	$(call for_blocks,formal,$(call pick_blocks,$(FORMAL_BLOCKS)))
+
+mutants:
+	$(call for_blocks,mutants,$(call pick_blocks,$(MUTANT_BLOCKS)))
+
+synth:
+	$(call for_blocks,synth,$(call pick_blocks,$(BLOCKS)))
+
+# Lint
+
+block-lint:
 	@$(call need,verilator slang)
 	@awk 'FNR == 1 { previous = "" } \
 		/^[[:space:]]*(lint_off|-W)/ && !/\/\// && previous !~ /^[[:space:]]*\/\// { \
@@ -95,16 +192,16 @@ lint:
 		END { exit bad }' $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	@status=0; \
 	echo "lint: Verilator -Wall on $(RTL_LIST), top $(TOP)"; \
-	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) -f $(RTL_LIST) \
+	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) $(addprefix -f ,$(LINT_LISTS)) \
 		|| status=1; \
 	echo "lint: slang on $(RTL_LIST), top $(TOP)"; \
-	slang --top $(TOP) -Wextra -Werror -f $(SLANG_WAIVERS) -f $(RTL_LIST) || status=1; \
+	slang --top $(TOP) -Wextra -Werror -f $(SLANG_WAIVERS) $(addprefix -f ,$(LINT_LISTS)) || status=1; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: clean"
 
 # Structural check
 
-elab:
+block-elab:
 	@$(call need,$(ELAB_TOOL))
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: checking $(TOP) for latches, loops, undriven and multiply driven nets"
@@ -116,7 +213,7 @@ elab:
 
 # Run every test in both simulators, then count. A run that leaves no result
 # counts as failed, so an interrupted run can never pass.
-test: test-inputs
+block-test: test-inputs
 	@rm -rf $(BUILD)/sim/runs $(VERILATOR_DIR)/runs
 	@echo "test: $(words $(TEST_RUNS)) tests in the simulator and in Verilator$(if \
 		$(findstring jobserver,$(MAKEFLAGS)),,, $(JOBS) at a time)"
@@ -242,6 +339,45 @@ echo "$$passed passed, $$failed failed"
 endef
 export TEST_SUMMARY
 
+# Unit testbenches, run in the simulator outside the per-change checks. Each
+# testbench has a file list of its own name and is judged like a test run.
+ifeq ($(BLOCK),dec)
+UNIT_DIR := dv/dec/unit
+endif
+UNIT_SEEDS := 1 2 3
+UNIT_TESTS = $(if $(UNIT_DIR),$(sort $(basename $(notdir $(wildcard $(UNIT_DIR)/*_tb.f)))))
+UNIT_RESULTS = $(foreach test,$(UNIT_TESTS), \
+	$(patsubst %,$(BUILD)/unit/runs/$(test).%.result,$(UNIT_SEEDS)))
+
+.PHONY: unit-test unit-runs
+
+unit-test:
+	@$(call need,$(SIM_TOOL) timeout)
+	@if [ -z "$(UNIT_TESTS)" ]; then echo "unit-test: block $(BLOCK) has no unit testbenches"; exit 1; fi
+	@rm -rf $(BUILD)/unit/runs
+	@echo "unit-test: $(words $(UNIT_TESTS)) testbenches on seeds $(UNIT_SEEDS) in the simulator"
+	@status=0; \
+	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) unit-runs || status=$$?; \
+	passed=0; failed=0; \
+	for result in $(UNIT_RESULTS); do \
+		if [ -s $$result ] && [ "$$(cut -d' ' -f1 $$result)" = PASS ]; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); echo "  FAIL   $$(cat $$result 2> /dev/null || echo "$$result: no result")"; fi; \
+	done; \
+	echo "unit-test: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$status -eq 0 ]
+
+unit-runs: $(UNIT_RESULTS)
+
+# Give every run its testbench's own top and file list, and a compile cache
+# apart from the one of make test
+$(BUILD)/unit/runs/%.result: TB_TOP = $(call run_name,$*)
+$(BUILD)/unit/runs/%.result: SIM_LISTS = $(UNIT_DIR)/$(call run_name,$*).f
+$(BUILD)/unit/runs/%.result: TB_DEFINES =
+$(BUILD)/unit/runs/%.result: TB_C_SOURCES =
+$(BUILD)/unit/runs/%.result: SIM_CACHE = $(BUILD)/unit/cache
+$(BUILD)/unit/runs/%.result:
+	$(call run_test,sim,$(call sim_run,$(call run_seed,$*)) +seed=$(call run_seed,$*),$(SIM_ERROR_PATTERN))
+
 # Formatting
 
 format:
@@ -268,7 +404,7 @@ format-check:
 
 # Synthesis
 
-synth:
+block-synth:
 	@$(call need,$(SYNTH_TOOL))
 	@mkdir -p $(BUILD)/synth
 	@echo "synth: $(TOP) at the slow corner, constraints $(SDC)"
@@ -282,7 +418,13 @@ clean:
 
 # Mutation runs
 
+ifeq ($(BLOCK),dec)
+MUTANT_TABLE := dv/mutants/dec_mutants.tsv
+MUTANT_UNITS := dv/mutants/dec_enabled_units
+else
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_UNITS := dv/mutants/enabled_units
+endif
 MUTANT_TIMEOUT ?= 600
 MUTANT_IDS ?=
 # Each copy runs in its own folder, so the relative compile cache of sim_run
@@ -292,9 +434,9 @@ MUTANT_RUN = $(call sim_run,{seed}) +test={test} +seed={seed}
 .PHONY: mutants mutant-proofs
 
 # Set MUTANT_IDS to a comma-separated list of ids to run only those rows.
-mutants:
+block-mutants:
 	@$(call need,$(SIM_TOOL) python3)
-	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled dv/mutants/enabled_units \
+	@scripts/mutants/run --table $(MUTANT_TABLE) --enabled $(MUTANT_UNITS) \
 		--tests $(TEST_LIST) --build $(BUILD)/mutants --jobs $(JOBS) \
 		--timeout $(MUTANT_TIMEOUT) --check '$(sim_check)' --run '$(MUTANT_RUN)' \
 		--error-pattern '$(SIM_ERROR_PATTERN)' --compile-error-pattern '$(SIM_COMPILE_ERROR_PATTERN)' \
@@ -317,7 +459,7 @@ VERILATOR_RESULTS := $(patsubst %,$(VERILATOR_DIR)/runs/%.result,$(TEST_RUNS))
 # Merge the coverage of every Verilator run that passed and check the totals
 # against the target. The runs of make test are reused when they are newer
 # than the testbench build, and the missing ones run first.
-coverage: test-inputs
+block-coverage: test-inputs
 	@$(call need,verilator_coverage)
 	@echo "coverage: $(words $(TEST_RUNS)) tests in Verilator with coverage counters"
 	@mkdir -p $(COVERAGE_BUILD)
@@ -325,7 +467,7 @@ coverage: test-inputs
 	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) verilator-runs || status=$$?; \
 	$(MAKE) SIMULATORS=verilator coverage-summary || status=1; \
 	scripts/coverage/report $(VERILATOR_DIR)/runs $(COVERAGE_BUILD)/merged.dat \
-		$(COVERAGE_TARGET) $(COVERAGE_EXCLUSIONS) || status=1; \
+		$(COVERAGE_TARGET) $(COVERAGE_EXCLUSIONS) '$(COVERAGE_SCOPES)' || status=1; \
 	exit $$status
 
 verilator-runs: $(VERILATOR_RESULTS)
@@ -348,7 +490,7 @@ model:
 # and reach their cover points. FORMAL_JOBS sets how many tasks run at once.
 FORMAL_JOBS ?= 2
 
-formal:
+block-formal:
 	@$(call need,sby yosys yosys-abc bitwuzla)
 	@FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) formal/sby/run.sh
 
@@ -361,7 +503,11 @@ SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
 # Synthesis keeps these units apart and writes them to a second netlist, so
 # that the equivalence check proves each unit against its own RTL. The flat
 # netlist, which the layout takes, is written from the same run.
+ifeq ($(BLOCK),dec)
+PROOF_UNITS := lsc_dec_regs lsc_dec_graph lsc_dec_ingest lsc_dec_layers lsc_dec_engine lsc_dec_commit
+else
 PROOF_UNITS := lsc_sched lsc_ingest lsc_bmap lsc_parity lsc_commit lsc_frame lsc_ffwd lsc_regs lsc_link
+endif
 UNIT_NETLIST = $(BUILD)/synth/$(TOP)_units.v
 PNR_RUN = ihp-sg13g2/$(TOP)/base
 PNR_RESULTS = $(PNR_BUILD)/results/$(PNR_RUN)
@@ -385,7 +531,7 @@ GATE_RESET_TB := syn/gate/lsc_gate_reset_tb.sv
 # simulate the routed and the synthesized netlist. Every check runs even after
 # another one fails.
 pnr:
-	@$(MAKE) synth
+	@$(MAKE) block-synth
 	@$(MAKE) pnr-layout
 	@status=0; \
 	for check in pnr-check equiv gate-test gate-reset; do \

@@ -16,7 +16,9 @@ sim_check = poppy sim --lint-only --threads 1 --timescale 1ns/1ps \
 
 # Structural check
 ELAB_TOOL := gatesyn
-ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(RTL_LIST)
+# The macro models are trusted files, read first and not judged
+ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches \
+	$(addprefix --ours ,$(MODEL_FILES)) -f $(RTL_LIST)
 
 # Synthesis
 SYNTH_TOOL := gatesyn
@@ -28,6 +30,7 @@ SYNTH = gatesyn --no-guess tools/synth.tcl \
 	sdc $(SDC) \
 	margin_sdc '$(SYNTH_MARGIN_SDC)' \
 	liberty $(SLOW_LIB) \
+	macro_liberty '$(MACRO_SLOW_LIBS)' \
 	tech_lef $(TECH_LEF) \
 	dont_use '$(DONT_USE_CELLS)' \
 	reset $(RESET_PORT) \

@@ -148,7 +148,10 @@ Ports
 The mask monitor has no ready, so the decoder can never stall the mask stream.
 You connect it to the controller's mask stream as it is accepted by the
 sequencer, and ``ev_*`` and ``rec_*`` to the controller's event and correction
-streams.
+streams. The frame beats go to the host, which keeps the decoder's share of
+each patch's Pauli frame. If you do not use them, tie ``frm_tready`` high,
+because a full frame queue stalls the decoder and, after the layer store has
+filled, the event input.
 
 Reset
 =====
@@ -163,13 +166,15 @@ A reset drops every stored layer, the pending mask frames, the carried
 defects, the running results and the contents of the output queues, ends the
 window, clears the operation table, the counters and the interrupt status, and
 returns every register to its reset value. The graph table RAMs keep their
-contents, but both banks read as empty (no valid slot) until you write them
+contents, but every entry of both banks reads as not valid until you write it
 again, and no bank is active.
 
 After a reset the mask monitor ignores beats up to and including the first
 beat with ``mask_last`` high, so that it never takes the tail of a frame as a
-whole one. The event input starts with the next beat it accepts as the header
-of a frame.
+whole one. The event input likewise drops the beats that it accepts up to and
+including the first with ``ev_tlast`` high, without counting them, and takes
+the beat after that as the header of a frame. A frame that is whole when the
+reset ends is therefore dropped too.
 
 Frames
 ======
@@ -186,9 +191,16 @@ with more or fewer than 17 beats is dropped and counted in
 
 The decoder keeps up to 4 mask frames that no event frame has yet used. A
 mask frame that arrives while 4 are kept is dropped and counted in
-``CNT_MASK_DROP``. When an event frame of round ``r`` is paired, every kept
-mask frame of round ``r`` or earlier in serial order (the round difference
-modulo 65,536 below 32,768) is released.
+``CNT_MASK_DROP``. When an event frame of round ``r`` is taken, paired or
+not, every kept mask frame is released whose round is not one of ``r + 1``
+to ``r + 4`` (modulo 65,536), so frames of rounds that are past, and frames
+left from before a restart of the controller's round numbers, never stay
+kept. If two kept frames have the round of the event frame, the older one
+pairs and both are released. An event frame is taken, paired and releases in
+the cycle of its last beat, against the frames kept before that cycle, so a
+mask frame whose last beat comes in the same cycle is neither paired nor
+released by it, and is kept only if fewer than 4 frames were kept before
+that cycle.
 
 Event frames
 ------------
@@ -208,26 +220,32 @@ with ``ev_tlast`` high, in the controller's format.
    * - 17
      - erasure present (ignored, the erasure beat is used)
    * - 23:20
-     - parity round of context 0 to 3 (bit 20 is context 0)
+     - parity round of context 0 to 3 (bit 20 is context 0); the header lists
+       the operation of context ``c`` only when its bit is set
    * - 24 + 8c + 7 : 24 + 8c
      - operation ID of context ``c``
    * - 63:56
      - session number
 
-The erasure beat has bit ``w`` set for every erased 64-slot word ``w`` (bits
-15:0, the rest ignored). Event beat ``k`` carries the events of slots ``64k``
-to ``64k + 63``.
+The erasure beat has bit ``w`` set for every erased 16-slot word ``w`` (slots
+``16w`` to ``16w + 15``), as the controller's readout lanes write them. Event
+beat ``k`` carries the events of slots ``64k`` to ``64k + 63``.
 
 An event frame whose ``ev_tlast`` does not fall on its 18th beat is malformed.
 Its beats up to and including the one with ``ev_tlast`` high (or the 18th, if
-``ev_tlast`` is still low) are one frame. It is counted in ``CNT_MALFORMED``,
+``ev_tlast`` is still low) are one frame. After a frame cut at its 18th beat,
+the beats up to and including the next with ``ev_tlast`` high are dropped
+without being counted. The frame is counted in ``CNT_MALFORMED``,
 raises the frame cause, and is stored as a lost layer of the round, session
-and operations of its header.
+and operations of its header. It pairs with a kept mask frame like any other
+event frame.
 
 An event frame is paired with the kept mask frame of its round. If there is
-none, the layer is stored as lost, with the mask of the previous stored layer
-(all zero if there is none), and it is counted in ``CNT_NO_MASK`` and raises
-the frame cause.
+none, the layer takes the mask of the previous stored layer (all zero if no
+layer was stored since reset or the last flush), every word of it counts as
+erased, and it is counted in ``CNT_NO_MASK`` and raises the frame cause. It
+is not lost: its event bits and the running results are used as for any
+other layer.
 
 Records
 -------
@@ -322,9 +340,12 @@ lower slot of the two.
 The graph must be symmetric: slot ``u`` lists ``v`` exactly when ``v`` lists
 ``u``. A listing is an edge only when the reverse listing exists, the listed
 slot is not ``u`` itself, both slots have ``VALID`` set, and ``u`` does not
-list the same slot in an earlier position. Any other listing is not used, and
-it is counted in ``CNT_ASYM`` with the graph cause by the check that precedes
-a swap, once per listing.
+list the same slot in an earlier position. Any other listing of an entry with
+``VALID`` set is not used, and it is counted in ``CNT_ASYM`` with the graph
+cause by the check that precedes a swap, once per listing. The listings of an
+entry whose ``VALID`` is clear are neither used nor counted. A check that a new request replaces stops, and the
+listings that it has counted by then stay counted, so you should let a check
+end before you request the next swap if you compare the count.
 
 Swaps
 -----
@@ -337,7 +358,10 @@ stored whose round is the named round or later in serial order (the round
 difference modulo 65,536 below 32,768) uses the named bank, and so does every
 later layer, until the next swap. Until then layers use the bank that was
 active. A swap request made while another is pending replaces it, and its
-check starts again. Every layer records the bank it uses, and a layer is
+check starts again. When a ``GRAPH_SWAP`` write completes within a few cycles
+of the header of a layer that the pending swap would take, the order of the
+two is free: that layer uses either the pending swap's bank or the bank that
+was active, and the new request is then pending. Every layer records the bank it uses, and a layer is
 decoded with the bank that it recorded.
 
 A bank is in use while it is active, while a stored layer names it, or while a
@@ -366,17 +390,18 @@ Detectors
 
 The decoder keeps a running result ``R[s]`` for every slot, zero after reset
 and after every flush. For a layer that is not lost, ``R`` after the layer is
-``R`` before it XOR the layer's event bits. For a lost layer, ``R`` after it is
-zero, and its event bits are taken as ``R`` before it, because the controller
-sends zero events for a lost round and reads its results as zero.
+``R`` before it XOR the layer's event bits. A layer is lost when the lost bit
+of its header is set or its frame was malformed. For a lost layer, ``R`` after
+it is zero, and its event bits are taken as ``R`` before it, because the
+controller sends zero events for a lost round and reads its results as zero.
 
 Round ``r`` is fresh for slot ``s`` when either:
 
 * mask bit ``s`` of the previous stored layer is clear (there is no previous
   layer after reset and after every flush, and then every bit counts as
   clear), or
-* the header of round ``r`` lists an operation whose operation table entry
-  has opens set and a seam number that is ``SEAM`` of ``s`` and not zero.
+* the header of round ``r`` lists an operation whose operation table entry,
+  as it stands when the layer is stored, has opens set and a seam number that is ``SEAM`` of ``s`` and not zero.
 
 Vertex ``(s, r)`` is a detector when ``VALID`` of ``s`` is set, mask bit
 ``s`` of round ``r`` is set, and round ``r`` is not fresh for ``s`` or
@@ -426,8 +451,8 @@ edges, numbered in this order:
 The time edge between ``(s, r)`` and ``(s, r + 1)`` is the same edge whether it
 is reached as edge 5 of the lower vertex or edge 4 of the upper one, and a
 spatial edge is the same edge from both ends. Every edge has weight 2, except
-that the time edge from ``(s, r)`` up has weight 0 when the word of ``s`` is
-erased in layer ``r`` (erasure beat bit, or a lost layer). There is no edge
+that the time edge from ``(s, r)`` up has weight 0 when the 16-slot word of
+``s`` is erased in layer ``r`` (erasure beat bit ``s / 16``, or a lost layer). There is no edge
 below layer ``t``.
 
 Growth
@@ -478,13 +503,14 @@ The root of a cluster that does not touch the boundary ends with parity 0.
 Sliding window
 --------------
 
-Window ``k`` decodes layers ``t`` to ``top = t + W - 1`` with ``t = kC``
-counted from the first layer after reset or a flush. It starts once layer
-``top`` is stored. Corrections on edges whose lower end is in layers ``t`` to
+A window decodes layers ``t`` to ``top = t + W - 1``. The first window after
+reset or a flush starts at the first layer stored after it, and every later
+window starts ``C`` layers after the one before it, with the ``C`` that the
+window before it used. A window starts once layer ``top`` is stored. Corrections on edges whose lower end is in layers ``t`` to
 ``t + C - 1`` are committed (the lower end of a time edge is its lower layer,
 and a spatial or boundary edge of vertex ``(s, r)`` lies in layer ``r``). A
 committed time edge from layer ``t + C - 1`` up to a detector ``(s, t + C)``
-flips the defect value of that detector for window ``k + 1`` (a carried
+flips the defect value of that detector for the next window (a carried
 defect). Nothing else of the window is kept. ``C`` and ``B`` are read from
 ``CTRL`` when a window starts.
 
@@ -492,14 +518,18 @@ A flush decodes what is stored with an open top: the stored layers from ``t``
 on are decoded in windows as usual while at least ``W`` remain, and the rest
 in one window whose top is the last stored layer and which commits all of
 them. A flush then clears the carried defects, the running results and the
-previous mask, and the next stored layer starts window 0 again.
+previous mask, and the next stored layer starts the first window again. A
+flush with no stored layer sends nothing.
 
 Operations and frame
 --------------------
 
 An operation listed in the header of layer ``r`` has outcome equal to the
 product of the raw results in round ``r`` of the slots whose ``SEAM`` equals
-its operation table seam. A committed edge flips it when it changes an odd
+its operation table seam, read when the layer is committed. You must not
+rewrite the entry of an operation ID until its record has been taken on
+``rec``. A
+committed edge flips it when it changes an odd
 number of those results:
 
 * the time edge from ``(s, r)`` up changes the result of ``(s, r)``;
@@ -548,7 +578,9 @@ Latency
 
 With no backlog, the record of an operation whose parity round is ``r`` leaves
 by the end of round ``r + W + C + 1``, counting the event frame of round
-``r`` as arriving in round ``r + 1``.
+``r`` as arriving in round ``r + 1``. No backlog means that ``rec_tready`` and
+``frm_tready`` stay high and every window takes at most ``C x 64 - 64``
+cycles as ``MAX_DECODE`` counts them.
 
 Registers
 =========
@@ -557,8 +589,11 @@ Registers are 32 bits wide at 32-bit aligned byte addresses. Reserved bits
 read as 0 and ignore writes. Writes honour ``pstrb`` byte by byte. An access to
 an address that is not listed, a write to a read-only register and each case
 marked below complete with ``pslverr`` high and change nothing. Every access
-completes with no wait state, except a read of ``GRAPH_DATA0`` to
-``GRAPH_DATA2``, which completes within 4 cycles.
+completes with no wait state. A write to ``GRAPH_DATA2``, ``GRAPH_SWAP`` or
+``OP_DATA`` acts (stores the entry, requests the swap) whatever its strobes,
+with the fields merged byte by byte. A ``CTRL`` write that is refused starts
+no flush. An operation with seam 0 is counted in ``CNT_NO_SEAM`` also in a
+window over capacity.
 
 .. list-table::
    :header-rows: 1
