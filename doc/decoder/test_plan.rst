@@ -1,0 +1,395 @@
+=================
+Decoder test plan
+=================
+
+The decoder's top-level testbench (``dv/dec/tb``, top module ``lsc_dec_tb``)
+drives one ``lsc_dec_top`` through its flat ports. Bus-functional models
+drive the APB host, the mask stream and the event stream, and two sinks take
+the record and frame streams with random backpressure. A reference model,
+written from the interface specification, is fed from monitors at the ports:
+it sees every mask frame and every event frame as the decoder delimits them,
+and every register write that it needs, in the order in which they complete.
+A mask frame that ends in the cycle of an event frame's last beat reaches the
+model after that event frame, unless 4 mask frames were kept before that
+cycle, so that the model applies the order that Mask frames gives.
+A scoreboard compares every record and every frame beat that the decoder
+sends with the model's prediction, in order. Tests compare the counters and
+``IRQ_STATUS`` with the model when a run ends.
+
+The stimulus comes from a tile builder and an error injection that keeps the
+truth. The builder places rotated surface-code patches of distance 3 to 15 and
+the seams between them on the 1,024 slots and writes the graph table. The
+error injection forms each round's mask and event frames as the controller
+would, with data errors, measurement errors, erased words and lost rounds that
+it draws or that a test names, and it records the true time-like flip of every
+listed operation and the true observable flips. Where a test keeps the error
+weight of every patch at most (d-1)/2 within any window, it also requires
+every record and the XOR of all frame beats to agree with that truth.
+
+Every draw comes from ``$urandom`` on the seed of the run, so a test name and a
+seed repeat a run exactly. After power-up the graph RAMs can hold anything, and
+a swap check reads the listings of every entry, so every test writes all 1,024
+entries of a bank before it swaps to it.
+
+Running the tests
+=================
+
+``make test BLOCK=dec`` runs every line of ``dv/dec/tests/tests.list``, a test
+name and a seed a line, in the simulator and in Verilator. A test that fails
+and stays in the suite is listed with its reason in
+``dv/dec/tests/known_issues.list``, and its failure does not fail the target.
+
+To run one test by hand, give the simulator ``-f rtl/lsc_dec_sram_models.f
+-f rtl/lsc_dec.f -f rtl/lsc_dec_checkers.f -f dv/lsc_dec_tb.f``, the top
+module ``lsc_dec_tb`` and the plusargs ``+test=NAME`` and ``+seed=N``. Each
+test prints its progress with the cycle number and ends with ``PASS NAME`` or
+``FAIL NAME``. A cycle watchdog ends a hung test with ``FAIL`` and prints the
+state of the streams. ``keeps_up`` takes ``+rounds=N`` to run fewer rounds
+while you debug. A run ends once every predicted beat has been taken, or
+once no beat has come for 600,000 cycles, and ``+drain_idle=N`` changes that
+limit. ``+verbose`` makes the model print every window's defects and
+corrections, and a build with ``+define+LSC_DEC_TRACE`` prints the design's
+window starts and correction edges beside them. The trace reaches into the
+design's unit interfaces, so the default build leaves it out.
+
+Checks in every test
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Rule of the interface specification
+   * - Every record and frame beat equals the model's, in order, and none is
+       missing or extra when the test ends
+     - Records, Frame beats, The decoding problem
+   * - A record or frame beat that is offered stays offered and unchanged
+       until it is taken
+     - Ports (stream handshake)
+   * - ``ev_tready``, ``rec_tvalid``, ``frm_tvalid``, ``pready`` and ``irq``
+       are low in reset and in the cycle that leaves it, and known outside it
+     - Reset
+   * - ``ev_tready`` stays high inside an event frame, so that the input
+       holds off a header only
+     - Flow control
+   * - Every access completes with no wait state, a ``GRAPH_DATA`` read within
+       4 cycles
+     - Registers
+   * - ``pslverr`` of every ``CTRL`` and ``GRAPH_DATA2`` write equals the
+       model's range check and in-use rule
+     - Registers, Swaps
+
+Tests
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - What it checks
+     - Specification rule
+   * - ``regs_reset_values``
+     - Reset value of every register, ``pslverr`` on unlisted and unaligned
+       offsets, nothing changed by them
+     - Registers
+   * - ``regs_header``
+     - Offsets, reset values, field shifts and masks, causes and sizes of
+       ``sw/lsc_dec_regs.h``, read as text, against the register table
+     - Registers, Interrupts, Sizes
+   * - ``regs_access``
+     - Read-write fields and reserved bits, ``CTRL`` over its range,
+       ``FLUSH`` reading 0, ``GRAPH_DATA2`` stepping the slot within its bank,
+       ``OP_DATA`` stepping ``OP_ADDR``, ``GRAPH_SWAP`` pending bit and
+       ``STATUS`` while a swap waits for its round
+     - Registers, Graph window, Operation table, Swaps
+   * - ``regs_strobes``
+     - Writes byte by byte, and a strobed byte that makes ``CTRL`` illegal
+     - Registers
+   * - ``regs_errors``
+     - ``CTRL`` out of range, writes to read-only registers, unlisted
+       offsets, ``GRAPH_DATA2`` to a bank named by a pending swap, refusals
+       counted in ``CNT_GRAPH_REFUSED`` with the graph cause and leaving
+       ``GRAPH_ADDR`` unchanged
+     - Registers, Swaps
+   * - ``regs_irq``
+     - ``IRQ_STATUS`` write-one-to-clear, ``IRQ_ENABLE``, ``irq`` one cycle
+       after a change, and a cause raised one edge before, at and after the
+       access edge of its clearing write
+     - Interrupts
+   * - ``regs_first_cycle``
+     - A ``CTRL`` write and a read in the first cycle after resets of 1, 2 and
+       3 cycles, with ``pprot`` set
+     - Reset, Registers
+   * - ``graph_write_swap``
+     - A second bank written under traffic and swapped in at a named round,
+       ``STATUS`` before and after, decoding with the bank each layer
+       recorded
+     - Swaps, The decoding problem
+   * - ``graph_second_swap_refused``
+     - A swap request replaced while pending, refused writes to the active
+       bank, to a pending bank and to a bank that stored layers still name,
+       and an accepted write once the last of them is released
+     - Swaps
+   * - ``graph_swap_late``
+     - A swap named only 10 rounds ahead, whose check ends 80 rounds after the
+       request, taken by the first layer stored after the check
+     - Swaps
+   * - ``graph_asymmetric_listings``
+     - Asymmetric, self, repeated and invalid-slot listings counted once each
+       in ``CNT_ASYM`` by the check, and left out of decoding
+     - Graph table, Swaps
+   * - ``memory_d3_quiet``, ``memory_mixed_sparse``, ``memory_weight_bound``
+     - Memory on one to three patches of distance 3 to 11 with errors of weight
+       at most (d-1)/2 per patch and window, against the model and the truth
+     - The decoding problem
+   * - ``memory_d15_four_noise``, ``memory_random``
+     - Four distance-15 patches at 0.1% noise, and random tiles of one to four
+       patches on random ``C`` and ``B`` with stream gaps and backpressure,
+       against the model, with the agreement with the truth printed
+     - The decoding problem, Flow control
+   * - ``merge_split_zz``, ``merge_split_xx``, ``merge_split_zz_d9``,
+       ``merge_split_xx_d7``
+     - Merges and splits over a ZZ or an XX seam, with a measure listed in
+       a merged round, against the model and the truth
+     - Operations and frame, Detectors
+   * - ``surgery_random``
+     - Random merges, splits and measures over three seams of four patches
+     - Operations and frame
+   * - ``erasures``
+     - Erased 16-slot words in many rounds
+     - Edges
+   * - ``erasures_high_words``
+     - One of the erasure bits 16 to 18 set in every round, on patches placed
+       above slot 255, in noise, against the model
+     - Event frames, Edges
+   * - ``lost_rounds``
+     - Lost rounds, one alone and two in a row
+     - Detectors
+   * - ``event_without_mask``
+     - Event frames whose mask frame was never sent, stored as lost with the
+       previous mask and counted in ``CNT_NO_MASK``
+     - Event frames
+   * - ``malformed_event_frames``
+     - Frames of 9, 21 and 1 beats and one with no ``ev_tlast``, delimited,
+       counted and stored as lost, with the input counters compared after
+       each of them
+     - Event frames
+   * - ``malformed_mask_frames``, ``mask_frames_ahead``
+     - Mask frames of 16, 18 and 2 beats, and a fifth kept mask frame,
+       dropped and counted in ``CNT_MASK_DROP``
+     - Mask frames
+   * - ``unpaired_frame_releases_masks``
+     - An event frame of a round with no kept mask frame releases the kept mask
+       frames of the rounds before it, whose event frames then have no mask
+     - Mask frames, Event frames
+   * - ``round_gap``, ``session_change``
+     - A missing round and a new session number, each flushing what is stored
+       and counted in ``CNT_FLUSH``
+     - Gaps and sessions
+   * - ``ctrl_flush``
+     - ``CTRL.FLUSH`` after single rounds and twice in a row
+     - Gaps and sessions, Sliding window
+   * - ``window_over_capacity``
+     - Windows over capacity at 3% noise on four distance-15 patches
+     - Capacity
+   * - ``operation_seam_zero``
+     - Operations whose table seam is 0, with and without opens
+     - Operations and frame
+   * - ``window_c1_b0``, ``window_c16_b0``, ``window_c1_b16``,
+       ``window_c16_b16``, ``window_c7_b3``, ``window_resize``
+     - ``C`` and ``B`` at the ends of their ranges, ``B = 0`` and
+       ``W = 32``, and a change of ``CTRL`` between two runs
+     - Sliding window
+   * - ``outputs_stalled``
+     - Record and frame outputs held off until the layer store fills and
+       ``ev_tready`` falls, with the mask stream running on
+     - Flow control
+   * - ``stress_random``
+     - Merges and splits over three seams, errors, erased words, lost rounds,
+       missing mask frames, a session change, ``CTRL.FLUSH``, a short frame,
+       random ``C`` and ``B``, stream gaps, backpressure and a record stall,
+       all drawn in one run
+     - The decoding problem, Event frames, Gaps and sessions, Flow control
+   * - ``reset_under_traffic``, ``reset_one_cycle``
+     - A reset of the decoder alone during an event frame, once ``STATUS``
+       shows a window running, then a register read, a mask beat, an event
+       beat and both ready lines in the first cycle after it, and the graph
+       written again under traffic
+     - Reset
+   * - ``record_latency``, ``record_latency_c15_b15``,
+       ``record_latency_c16_b16``, ``record_latency_c1_b0``
+     - Every record by the end of round ``r + W + C + 1``, one operation
+       listed every round, frames every 64 cycles, where every window took
+       at most ``C`` x 64 - 64 cycles
+     - Latency
+   * - ``keeps_up``
+     - Four distance-15 patches at 0.1% noise on ``C = B = 15`` for 20,000
+       rounds every 64 cycles: ``ev_tready`` never held, the worst window
+       against ``C`` x 64 = 960 cycles from ``MAX_DECODE``, and the agreement
+       of the records and frame with the truth
+     - Flow control, Registers
+
+Design review cases
+===================
+
+Each serious case of the decoder's design review has a test that fails
+without its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 30 35
+
+   * - Failing case of the review
+     - Test
+     - What the test requires
+   * - A lost round on a quiet memory of four distance-15 patches gives
+       false defects
+     - ``lost_round_quiet_memory``
+     - No record or frame flip, against the truth
+   * - A slot with ``FRESH`` clear enters the mask again after a measure, and
+       two data errors before its first measured round leave one defect
+     - ``patch_prepared_again``, ``patch_prepared_again_late_errors``
+     - A boundary edge with a label and the spatial edge next to it, both in
+       the round in which the patch enters the mask again (one round later in
+       the second test), leave one defect; the frame must equal the truth,
+       which a time edge down to the boundary would break
+   * - A merge that starts in the round after a split on the same seam
+     - ``remerge_after_split_zz``, ``remerge_after_split_xx``
+     - Every merge and split outcome equal to the truth
+   * - A context that moves between seams every d + 1 rounds
+     - ``context_moves_between_seams``
+     - Outcomes equal to the truth with no graph write or refusal
+   * - A reset of the decoder alone, or a full layer store, stalls the mask
+       stream
+     - ``mask_stream_never_stalls``, ``outputs_stalled``,
+       ``reset_under_traffic``
+     - Mask frames after the reset and during the full store taken or
+       dropped as the model predicts
+   * - An erased word zeroes both time edges of its vertex
+     - ``erased_word_edge_up``
+     - Records and frame equal to the model next to erased words
+
+Ingest rules
+============
+
+These tests cover the rules for an event frame with no mask frame, the
+release of kept mask frames, and the event beats that the input drops after a
+reset or a frame cut at its 18th beat. The model applies each rule to the
+frames as the testbench delimits them at ``ev_tlast`` or the 18th beat, so a
+run of dropped beats reaches it as one or more frames, the last of which ends
+with ``ev_tlast``. Note that the first event frame of every test is dropped,
+because the input drops the beats up to the first ``ev_tlast`` after reset.
+``event_without_mask``, ``unpaired_frame_releases_masks`` and
+``malformed_event_frames`` take their expectations from the model and follow
+these rules too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - What it checks
+     - Specification rule
+   * - ``no_mask_nonzero_results``
+     - Memory on a distance-5 and a distance-7 patch whose data errors all
+       fall in rounds 3 to 5, so that their stabilizers read 1 from then on,
+       and no mask frame for rounds 24, 25, 40 and 50 (one with an operation
+       listed, and round 50 also lost). Records and frame beats equal the
+       model's and the truth, no frame beat after the errors' commit step
+       flips anything, and ``CNT_NO_MASK`` reads 4.
+     - Event frames, Detectors
+   * - ``stale_masks_after_round_restart``
+     - Four mask frames kept for rounds 0x2028 to 0x202B, then a new session
+       from round 0x0010. Its first mask frame is dropped and its first
+       event frame has no mask, but it releases the four, so that every later
+       round pairs. ``CNT_MASK_DROP``, ``CNT_NO_MASK`` and ``CNT_FLUSH`` read
+       1, and the frame flips equal the truth.
+     - Mask frames, Gaps and sessions
+   * - ``mask_release_window``
+     - Mask frames of rounds 0xFFFE, 0x0000, 0x0002 and 0x0003 kept. The event
+       frame of 0xFFFE pairs and releases 0x0003, five rounds ahead, so that
+       the frames of 0xFFFF and 0x0003 have no mask and those of 0x0000 to
+       0x0002 pair. ``CNT_NO_MASK`` is compared after each step.
+     - Mask frames
+   * - ``mask_in_event_last_cycle``
+     - Mask frames whose last beat comes in the cycle of an event frame's
+       last beat (the test checks that they do). One of the event frame's
+       round is neither paired nor released and is released by the next
+       event frame, one two rounds ahead stays kept and pairs, and a fifth
+       is dropped although the event frame releases a kept one in that
+       cycle.
+     - Mask frames
+   * - ``reset_in_event_frame``
+     - A reset of the decoder after the seventh beat of an event frame whose
+       event beats would list operations if taken as a header. The 11 beats
+       of the tail are dropped without being counted, no record names an
+       operation that no header listed or the operation of the cut frame, and
+       the next frame starts window 0 with its mask frame paired.
+     - Reset, Gaps and sessions
+   * - ``long_event_frames``
+     - Frames of 19, 20 and 40 beats, each stored as one lost layer with the
+       rest dropped, and a frame of 18 beats with no ``ev_tlast``, after
+       which the next frame is dropped whole and the one after it flushes as
+       a gap. ``CNT_MALFORMED`` is compared after each group, and no record
+       names an operation that no header listed.
+     - Event frames, Gaps and sessions
+   * - ``flush_in_dropped_beats``
+     - ``CTRL.FLUSH`` written while the input drops the frame after one cut
+       at its 18th beat, and again while it drops the tail of a frame cut
+       by a reset. ``STATUS`` must show no flush pending and no stored layer
+       once the flush has decoded what was stored (within 64 cycles when
+       nothing was stored), and the next frames are decoded as the model
+       predicts.
+     - Gaps and sessions, Reset, Event frames
+
+Targets
+=======
+
+The target tests print their figures at the end of the run, and a target that
+is missed fails its test, which then stands in ``dv/dec/tests/known_issues.list``
+with its figures. The latency tests apply the rule only where every window
+took at most ``C`` x 64 - 64 cycles, which is the specification's condition of
+no backlog, and print their figures either way. The figures below were
+measured by ``make test BLOCK=dec``, seed 1, and were the same in the
+simulator and in Verilator except where two are given, the simulator's first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 30 15
+
+   * - Target
+     - Required
+     - Measured
+     - Test
+   * - Worst window decode (``MAX_DECODE``), four distance-15 patches, 0.1%
+       noise, ``C = B = 15``
+     - at most ``C`` x 64 = 960 cycles
+     - 7,966 cycles for the first window, 164,285 over 20,000 rounds (missed)
+     - ``keeps_up``
+   * - ``ev_tready`` never held, same run
+     - 0 cycles
+     - held in 1,272,060 cycles, first 4,161 cycles into the stream; 275 of
+       20,000 event frames taken by the last round (missed)
+     - ``keeps_up``
+   * - Record latency, no backlog, frames every 64 cycles
+     - by the end of round ``r + W + C + 1``
+     - met at ``C = B = 15`` (572 and 623 cycles to spare) and ``C = B = 16``
+       (634). At ``C = B = 4`` and at ``C = 1``, ``B = 0`` a window took
+       longer than ``C`` x 64 - 64 cycles (320 and 296 at ``C = 4``, 299 and
+       247 at ``C = 1``), so the specification's no-backlog condition did not
+       hold and the rule was not applied. The tests print the figures: no
+       record late at ``C = B = 4``, 18 and 19 of 117 late at ``C = 1``
+     - ``record_latency_c15_b15``, ``record_latency_c16_b16``,
+       ``record_latency``, ``record_latency_c1_b0``
+   * - Agreement with the injected errors where the weight per patch and window
+       is at most (d-1)/2
+     - every record and the total frame flips
+     - agree in every such test
+     - ``memory_d3_quiet``, ``memory_mixed_sparse``, ``memory_weight_bound``,
+       ``merge_split_zz``, ``merge_split_xx``, ``merge_split_zz_d9``,
+       ``merge_split_xx_d7``, ``lost_round_quiet_memory``,
+       ``patch_prepared_again``, ``patch_prepared_again_late_errors``,
+       ``remerge_after_split_zz``, ``remerge_after_split_xx``,
+       ``context_moves_between_seams``
