@@ -43,8 +43,15 @@ typedef struct {
   bit record_flip;
   int commits;
   bit committed_outcome;
+  bit expect_unreliable;
   int cond_tag;
 } op_t;
+
+// One instruction and the operation that it starts, -1 for a conditional
+typedef struct {
+  logic [63:0] word;
+  int op;
+} instruction_t;
 
 // Tile
 lsc_dec_graph_builder tile;
@@ -52,20 +59,22 @@ lsc_dec_errors errors;
 int distance;
 int groups;
 int used_slots;
+int graph_slots;
 slot_vec_t resource_mask[NumResources];
 slot_vec_t patch_slots[MaxTilePatches];
 int commit_layers;
 int buffer_layers;
 int start_round;
 int session;
+int deadline;
 
 // Program and truth
 op_t ops[$];
-int op_of_id[int];
 int resource_queue[NumResources][$];
 int open_op[NumResources];
-logic [63:0] instructions[$];
+instruction_t instructions[$];
 int next_id;
+int id_pool;
 bit measured_patch[MaxTilePatches];
 logic [7:0] frame_x;
 logic [7:0] frame_z;
@@ -88,10 +97,17 @@ bit sync_seen;
 int phase_now;
 int round_now;
 
+// Erasures: the seam's words in one merge round (0 for none, 1 for the
+// second round), and one word of patch slots alone in some rounds
+int erase_merge_round;
+int erase_patch_percent;
+int erasures;
+
 // Rounds formed by the readout driver
 slot_vec_t mask_of_round[int];
 slot_vec_t events_of_round[int];
 logic [NumCtx-1:0] listed_of_round[int];
+logic [ControllerWords-1:0] erased_of_round[int];
 logic [31:0] ids_of_round[int];
 slot_vec_t previous_mask;
 int rounds_formed;
@@ -111,6 +127,9 @@ obs_vec_t frame_flips;
 int issues_seen;
 int issue_tags[int];
 int log_reads;
+bit check_latency;
+int worst_latency;
+bit flushed;
 
 task automatic init_stimulus();
   distance = 3;
@@ -119,7 +138,14 @@ task automatic init_stimulus();
   buffer_layers = 2;
   start_round = 'h100;
   session = 'h3C;
+  deadline = 48;
   next_id = 1;
+  id_pool = 0;
+  graph_slots = NumSlots;
+  check_latency = 1'b0;
+  worst_latency = 0;
+  erase_merge_round = 0;
+  erase_patch_percent = 0;
   error_permille = 0;
   seam_error_percent = 0;
   data_errors = 1'b0;
@@ -215,7 +241,7 @@ task automatic configure_controller();
   logic [ 3:0] entry[NumSlots];
   logic [31:0] data;
   ctl_write(lsc_tb_pkg::RegStartRound, 32'(start_round));
-  ctl_write(lsc_tb_pkg::RegDeadline, 32'd48);
+  ctl_write(lsc_tb_pkg::RegDeadline, 32'(deadline));
   for (int p = 0; p < 2 * groups; p++) begin
     ctl_write(lsc_tb_pkg::RegPatchRange + 12'(8 * p), {
               5'h0, 11'(distance * distance - 1), 6'h0, 10'(tile.patches[p].base)});
@@ -236,23 +262,14 @@ endtask
 
 task automatic configure_decoder();
   dec_write(DecCtrl, {19'h0, 5'(buffer_layers), 3'h0, 5'(commit_layers)});
-  note($sformatf("writing %0d graph entries into bank 0", used_slots));
+  note($sformatf("writing %0d graph entries into bank 0", graph_slots));
   dec_write(DecGraphAddr, 32'h0);
-  for (int s = 0; s < used_slots; s++) begin
+  for (int s = 0; s < graph_slots; s++) begin
     dec_write(DecGraphData0, graph_word(tile.entry[s], 0));
     dec_write(DecGraphData1, graph_word(tile.entry[s], 1));
     dec_write(DecGraphData2, graph_word(tile.entry[s], 2));
   end
   dec_write(DecGraphSwap, {15'h0, 1'b0, 16'(start_round)});
-endtask
-
-task automatic write_op_table();
-  foreach (ops[i]) begin
-    bit opens;
-    opens = ops[i].kind == lsc_tb_pkg::OpMergeZz || ops[i].kind == lsc_tb_pkg::OpMergeXx;
-    dec_write(DecOpAddr, 32'(ops[i].id));
-    dec_write(DecOpData, {23'h0, opens, 3'h0, 5'(ops[i].resource + 1)});
-  end
 endtask
 
 // Build the tile, configure both blocks, wait out the swap check and start
@@ -263,7 +280,6 @@ task automatic prepare();
     configure_controller();
     configure_decoder();
   join
-  write_op_table();
   note("waiting for the graph check");
   wait_cycles(SwapCheckCycles + 80);
   while (!(timebase.phase >= 4 && timebase.phase <= 40)) @(negedge clk);
@@ -271,9 +287,10 @@ task automatic prepare();
   armed = 1'b1;
   wait (running);
   note($sformatf(
-       "cadence started at round %04h, session %02h, C %0d, B %0d",
+       "cadence started at round %04h, session %02h, deadline %0d, C %0d, B %0d",
        start_round,
        session,
+       deadline,
        commit_layers,
        buffer_layers
        ));
@@ -288,7 +305,8 @@ function automatic int new_op(int kind, int resource, int patch_a, int patch_b, 
   op_t op;
   op = '{default: 0};
   op.kind = kind;
-  op.id = next_id++;
+  op.id = next_id;
+  next_id = id_pool > 0 && next_id == id_pool ? 1 : next_id + 1;
   op.resource = resource;
   op.patch_a = patch_a;
   op.patch_b = patch_b;
@@ -298,7 +316,6 @@ function automatic int new_op(int kind, int resource, int patch_a, int patch_b, 
   op.partner = -1;
   op.parity_round = -1;
   op.cond_tag = -1;
-  op_of_id[op.id] = ops.size();
   ops.push_back(op);
   return ops.size() - 1;
 endfunction
@@ -308,36 +325,62 @@ task automatic add_merge(input int g, input bit outcome, input bit with_cond = 1
   int merge, split, kind;
   logic [1:0] pauli;
   kind = g == 0 ? lsc_tb_pkg::OpMergeZz : lsc_tb_pkg::OpMergeXx;
-  pauli = 2'($urandom_range(3));
+  pauli = 2'(draw(4));
   merge = new_op(kind, g, 2 * g, 2 * g + 1, outcome, pauli);
-  split = new_op(lsc_tb_pkg::OpSplit, g, 2 * g, 2 * g + 1, 1'b0, 2'($urandom_range(3)));
+  split = new_op(lsc_tb_pkg::OpSplit, g, 2 * g, 2 * g + 1, 1'b0, 2'(draw(4)));
   ops[split].target = 2 * g + 1;
   ops[merge].partner = split;
   ops[split].partner = merge;
   resource_queue[g].push_back(merge);
-  instructions.push_back(
-      lsc_tb_pkg::instr_merge(
-      kind, 2 * g, 2 * g + 1, g, ops[merge].id, ops[merge].target, ops[merge].pauli));
-  instructions.push_back(lsc_tb_pkg::instr_split(
-                         2 * g, 2 * g + 1, g, ops[split].id, ops[split].target, ops[split].pauli));
+  instructions.push_back('{
+                         lsc_tb_pkg::instr_merge
+                         (
+                             kind,
+                             2 *
+                             g,
+                             2 *
+                             g
+                             + 1,
+                             g,
+                             ops[merge].id,
+                             ops[merge].target,
+                             ops[merge].pauli
+                         ),
+                         merge});
+  instructions.push_back('{
+                         lsc_tb_pkg::instr_split
+                         (
+                             2 * g, 2 * g + 1, g, ops[split].id, ops[split].target, ops[split].pauli
+                         ),
+                         split});
 
   // Gate code 3 goes to the sequencer and leaves the frame alone
   if (with_cond) begin
-    ops[merge].cond_tag = ops[merge].id;
-    instructions.push_back(lsc_tb_pkg::instr_cond_gate(
-                           2 * g, ops[merge].id, 0, lsc_tb_pkg::CondIf1, 3, ops[merge].id));
+    ops[merge].cond_tag = merge & 255;
+    instructions.push_back(
+        '{lsc_tb_pkg::instr_cond_gate(2 * g, ops[merge].id, 0, lsc_tb_pkg::CondIf1, 3, merge & 255),
+        -1});
   end
 endtask
 
 task automatic add_measure(input int patch, input int line, input bit outcome);
   int measure;
-  measure =
-      new_op(lsc_tb_pkg::OpMeasure, NumGroups + line, patch, patch, outcome, 2'($urandom_range(3)));
-  ops[measure].basis = $urandom_range(1);
+  measure = new_op(lsc_tb_pkg::OpMeasure, NumGroups + line, patch, patch, outcome, 2'(draw(4)));
+  ops[measure].basis = draw(2);
   resource_queue[NumGroups+line].push_back(measure);
-  instructions.push_back(
-      lsc_tb_pkg::instr_measure(
-      patch, ops[measure].basis, NumGroups + line, ops[measure].id, patch, ops[measure].pauli));
+  instructions.push_back('{
+                         lsc_tb_pkg::instr_measure
+                         (
+                             patch,
+                             ops[measure].basis,
+                             NumGroups
+                             +
+                             line,
+                             ops[measure].id,
+                             patch,
+                             ops[measure].pauli
+                         ),
+                         measure});
 endtask
 
 // Push in phases 8 to 48, so that the decision it joins is defined
@@ -349,11 +392,42 @@ task automatic push(input logic [63:0] word);
   if (err !== 1'b0) fail($sformatf("push of %016h refused", word));
 endtask
 
+// Write the decoder's operation table entry of an ID before its push, once
+// the ID's last operation has committed
+task automatic push_op(input int index);
+  bit opens;
+  for (int i = 0; i < index; i++)
+    if (ops[i].id == ops[index].id) while (ops[i].commits == 0) @(posedge clk);
+  opens = ops[index].kind == lsc_tb_pkg::OpMergeZz || ops[index].kind == lsc_tb_pkg::OpMergeXx;
+  dec_write(DecOpAddr, 32'(ops[index].id));
+  dec_write(DecOpData, {23'h0, opens, 3'h0, 5'(ops[index].resource + 1)});
+  ops[index].pushed = 1'b1;
+  if (ops[index].kind != lsc_tb_pkg::OpSplit)
+    note($sformatf(
+         "pushing ID %0d, opcode %0d on context %0d for outcome %0d",
+         ops[index].id,
+         ops[index].kind,
+         ops[index].resource,
+         ops[index].chosen
+         ));
+endtask
+
 task automatic push_program();
   note($sformatf("pushing %0d instructions for %0d operations", instructions.size(), ops.size()));
-  foreach (instructions[i]) push(instructions[i]);
-  foreach (ops[i]) ops[i].pushed = 1'b1;
+  foreach (instructions[i]) begin
+    if (instructions[i].op >= 0) push_op(instructions[i].op);
+    push(instructions[i].word);
+  end
+  note("every instruction pushed");
 endtask
+
+// Operation that a record or a commit of an ID belongs to: the oldest pushed
+// one that has none yet
+function automatic int op_awaiting(int id, bit commit);
+  foreach (ops[i])
+  if (ops[i].pushed && ops[i].id == id && (commit ? ops[i].commits : ops[i].records) == 0) return i;
+  return -1;
+endfunction
 
 //--------------------------------------------------------------------------
 // Cadence, mask, event, record, frame and issue monitors
@@ -408,12 +482,14 @@ task automatic take_event_frame();
 
   // Rounds that the readout driver formed come back as the truth made them
   events = beats_to_slots(event_beats, 2);
-  if (event_beats[0][16] !== 1'b0 || event_beats[1] !== '0)
+  if (event_beats[0][16] !== 1'b0 || event_beats[0][17] !== (erased_of_round[round] != '0)
+      || event_beats[1] !== erased_of_round[round])
     fail($sformatf(
-         "event frame of round %04h is lost %0d with erasures %016h",
+         "event frame of round %04h is lost %0d with erasures %016h, the readout left out %016h",
          round,
          event_beats[0][16],
-         event_beats[1]
+         event_beats[1],
+         erased_of_round[round]
          ));
   if (events !== events_of_round[round])
     fail($sformatf(
@@ -444,23 +520,35 @@ function automatic logic [31:0] ids_mask(logic [NumCtx-1:0] listed);
   return mask;
 endfunction
 
-task automatic take_record(input logic [31:0] record);
+task automatic take_record(input logic [31:0] record, input int cycle_round);
   int index;
+  int latency;
   records_seen++;
   if (record[8] !== 1'b1 || record[11:10] !== 2'b00 || int'(record[23:16]) != session)
     fail($sformatf("record %08h: final, frame flips or session wrong", record));
-  if (!op_of_id.exists(int'(record[7:0]))) begin
-    fail($sformatf("record %08h of an ID that no operation has", record));
+  index = op_awaiting(int'(record[7:0]), 1'b0);
+  if (index < 0) begin
+    fail($sformatf("record %08h of an ID with no operation awaiting one", record));
     return;
   end
-  index = op_of_id[int'(record[7:0])];
   ops[index].records++;
   ops[index].record_flip = record[9];
-  if (ops[index].records > 1)
-    fail($sformatf("ID %0d has %0d records", ops[index].id, ops[index].records));
-  if (!ops[index].formed)
+  if (!ops[index].formed) begin
     fail($sformatf("record of ID %0d before its parity round", ops[index].id));
-  else if (record[9] !== ops[index].truth_flip)
+    return;
+  end
+
+  // With no backlog a record leaves by the end of round r + W + C + 1
+  latency = cycle_round - ops[index].parity_round;
+  if (latency > worst_latency) worst_latency = latency;
+  if (check_latency && !flushed && latency > 2 * commit_layers + buffer_layers + 1)
+    fail($sformatf(
+         "the record of ID %0d of round %04h left in round %04h, later than round r + W + C + 1",
+         ops[index].id,
+         ops[index].parity_round,
+         cycle_round
+         ));
+  if (record[9] !== ops[index].truth_flip)
     fail($sformatf(
          "ID %0d of round %04h: the decoder flips %0d, the injected errors give %0d",
          ops[index].id,
@@ -489,7 +577,7 @@ always @(posedge clk) begin
         event_beats.delete();
       end
     end
-    if (rec_tvalid === 1'b1 && rec_tready === 1'b1) take_record(rec_tdata);
+    if (rec_tvalid === 1'b1 && rec_tready === 1'b1) take_record(rec_tdata, cycle_round);
     if (frm_tvalid === 1'b1 && frm_tready === 1'b1) begin
       frame_beats_seen++;
       for (int o = 0; o < NumObs; o++) frame_flips[o] ^= frm_tdata[16+o];
@@ -522,7 +610,7 @@ function automatic slot_vec_t flip_one(slot_vec_t data, slot_vec_t slots);
   int candidates[$];
   for (int s = 0; s < NumSlots; s++) if (slots[s]) candidates.push_back(s);
   if (candidates.size() == 0) return data;
-  data[candidates[$urandom_range(candidates.size()-1)]] ^= 1'b1;
+  data[candidates[draw(candidates.size())]] ^= 1'b1;
   return data;
 endfunction
 
@@ -564,7 +652,7 @@ task automatic open_resource(input int resource, input int round, input slot_vec
   resource_queue[resource].delete(pick);
   if (resource >= NumGroups)
     for (int s = 0; s < NumSlots; s++)
-      if (resource_mask[resource][s]) errors.value[s] = 1'($urandom_range(1));
+      if (resource_mask[resource][s]) errors.value[s] = 1'(draw(2));
   list_op(open_op[resource], round, listed);
   realize(resource, ops[open_op[resource]].chosen);
 endtask
@@ -596,7 +684,7 @@ function automatic int pick_slot(slot_vec_t slots);
   int candidates[$];
   for (int s = 0; s < NumSlots; s++) if (slots[s]) candidates.push_back(s);
   if (candidates.size() == 0) return -1;
-  return candidates[$urandom_range(candidates.size()-1)];
+  return candidates[draw(candidates.size())];
 endfunction
 
 // Inject at most one error per group and round, within the budget
@@ -616,8 +704,8 @@ task automatic inject_errors(input int round, input slot_vec_t mask, input int l
       seam_opens = 1'b1;
 
     // A seam result of the merge's first round, which only the next round shows
-    if (seam_opens && $urandom_range(99) < seam_error_percent) kind = 1;
-    else if ($urandom_range(999) < error_permille) kind = $urandom_range(data_errors ? 2 : 1);
+    if (seam_opens && draw(100) < seam_error_percent) kind = 1;
+    else if (draw(1000) < error_permille) kind = draw(data_errors ? 3 : 2);
     else continue;
 
     if (kind == 1 && seam_now == '0) kind = 0;
@@ -628,7 +716,7 @@ task automatic inject_errors(input int round, input slot_vec_t mask, input int l
           && tile.mechanisms[m].seam < 0 && (mask & patch_slots[tile.mechanisms[m].patch]) != '0)
         candidates.push_back(m);
       if (candidates.size() == 0) continue;
-      slot = candidates[$urandom_range(candidates.size()-1)];
+      slot = candidates[draw(candidates.size())];
       errors.data_error(slot);
       note($sformatf(
            "data error on qubit %0d of patch %0d in round %04h",
@@ -647,11 +735,83 @@ task automatic inject_errors(input int round, input slot_vec_t mask, input int l
   end
 endtask
 
+// Words to leave out of a round: the seam's words in the chosen merge round,
+// or a word of patch slots alone. Either takes the error budget of the group.
+function automatic logic [ControllerWords-1:0] pick_erasures(int round, slot_vec_t mask,
+                                                             int listed[$]);
+  logic [ControllerWords-1:0] erased;
+  logic [ControllerWords-1:0] shared;
+  erased = '0;
+  shared = '0;
+  for (int r = 0; r < NumResources; r++) shared |= slot_words(resource_mask[r]);
+  for (int g = 0; g < groups; g++) begin
+    logic [ControllerWords-1:0] words;
+    words = '0;
+    if (round < error_first || round > error_last || !error_allowed(g, round)) continue;
+    if (erase_merge_round > 0 && open_op[g] >= 0
+        && round - ops[open_op[g]].parity_round == erase_merge_round)
+      words = slot_words(resource_mask[g] & mask);
+    else if (draw(100) < erase_patch_percent) begin
+      int candidates[$];
+      logic [ControllerWords-1:0] patch_words;
+      patch_words = slot_words((patch_slots[2*g] | patch_slots[2*g+1]) & mask) & ~shared;
+      for (int w = 0; w < ControllerWords; w++) if (patch_words[w]) candidates.push_back(w);
+      if (candidates.size() > 0) words[candidates[draw(candidates.size())]] = 1'b1;
+    end
+    if (words == '0) continue;
+    erased |= words;
+    error_rounds[g].push_back(round);
+    erasures++;
+  end
+  return erased;
+endfunction
+
+function automatic logic [ControllerWords-1:0] slot_words(slot_vec_t slots);
+  logic [ControllerWords-1:0] words;
+  for (int w = 0; w < ControllerWords; w++) words[w] = slots[16*w+:16] != '0;
+  return words;
+endfunction
+
+// An erased word of a context's slots makes the operation in its active
+// rounds unreliable: the d merge rounds, or the round of a split or measure
+task automatic mark_unreliable(input int round, input slot_vec_t erased_slots, input int listed[$]);
+  if (erased_slots == '0) return;
+  foreach (listed[i])
+    if ((erased_slots & resource_mask[ops[listed[i]].resource]) != '0)
+      ops[listed[i]].expect_unreliable = 1'b1;
+  for (int r = 0; r < NumGroups; r++)
+    if (open_op[r] >= 0 && round - ops[open_op[r]].parity_round < distance
+      && (erased_slots & resource_mask[r]) != '0)
+      ops[open_op[r]].expect_unreliable = 1'b1;
+  note($sformatf(
+       "erased slots %0d to %0d in round %04h",
+       pick_slot_first(
+           erased_slots
+       ),
+       pick_slot_last(
+           erased_slots
+       ),
+       round
+       ));
+endtask
+
+function automatic int pick_slot_first(slot_vec_t slots);
+  for (int s = 0; s < NumSlots; s++) if (slots[s]) return s;
+  return -1;
+endfunction
+
+function automatic int pick_slot_last(slot_vec_t slots);
+  for (int s = NumSlots - 1; s >= 0; s--) if (slots[s]) return s;
+  return -1;
+endfunction
+
 // Form round k from its mask and the next one, and return its results
 task automatic form_round(input int round, input slot_vec_t mask, input slot_vec_t next_mask,
-                          output slot_vec_t results);
+                          output slot_vec_t results, output logic [ControllerWords-1:0] erased);
   int listed[$];
   int truth_before;
+  slot_vec_t erased_slots;
+  slot_vec_t erased_ones;
   mask_frame_t mask_out;
   event_frame_t frame_out;
   truth_before = errors.op_truth.size();
@@ -696,11 +856,25 @@ task automatic form_round(input int round, input slot_vec_t mask, input slot_vec
     ids_of_round[round][8*ops[index].resource+:8] = 8'(ops[index].id);
   end
 
+  erased = pick_erasures(round, mask, listed);
+  erased_slots = '0;
+  for (int w = 0; w < ControllerWords; w++) if (erased[w]) erased_slots[16*w+:16] = '1;
+  mark_unreliable(round, erased_slots, listed);
+
   inject_errors(round, mask, listed);
   errors.finish_round(mask_out, frame_out);
   for (int i = truth_before; i < errors.op_truth.size(); i++)
-    ops[op_of_id[int'(errors.op_truth[i].id)]].truth_flip = errors.op_truth[i].flip;
-  events_of_round[round] = frame_out.events;
+    foreach (listed[j])
+      if (ops[listed[j]].id == int'(errors.op_truth[i].id))
+        ops[listed[j]].truth_flip = errors.op_truth[i].flip;
+
+  // Erased words read 0 in the controller, which the flips must undo too
+  erased_ones = errors.previous_result & erased_slots;
+  foreach (listed[j])
+    ops[listed[j]].truth_flip ^= ^(erased_ones & resource_mask[ops[listed[j]].resource]);
+  errors.previous_result &= ~erased_slots;
+  events_of_round[round] = frame_out.events ^ erased_ones;
+  erased_of_round[round] = erased;
   results = errors.previous_result;
   previous_mask = mask;
   rounds_formed++;
@@ -714,6 +888,7 @@ task automatic readout_driver();
     slot_vec_t results;
     logic [15:0] words[ControllerWords];
     logic [63:0] expected;
+    logic [ControllerWords-1:0] erased;
     @(negedge clk);
     if (!running || phase_now != 1) continue;
     round = (round_now - 1) & 'hFFFF;
@@ -722,11 +897,11 @@ task automatic readout_driver();
       fail($sformatf("no mask frame of round %04h by phase 1 of round %04h", round + 1, round_now));
       continue;
     end
-    form_round(round, mask_of_round[round], mask_of_round[(round+1)&'hFFFF], results);
+    form_round(round, mask_of_round[round], mask_of_round[(round+1)&'hFFFF], results, erased);
     expected = '0;
     for (int w = 0; w < ControllerWords; w++) begin
       words[w] = results[16*w+:16];
-      expected[w] = mask_of_round[round][16*w+:16] != '0;
+      expected[w] = mask_of_round[round][16*w+:16] != '0 && !erased[w];
     end
     lanes.send_words(round & 255, expected, words);
   end
@@ -739,20 +914,24 @@ endtask
 task automatic take_log_entry(input logic [31:0] entry);
   int index;
   commits_seen++;
-  if (!op_of_id.exists(int'(entry[7:0]))) begin
-    fail($sformatf("log entry %08h of an ID that no operation has", entry));
+  index = op_awaiting(int'(entry[7:0]), 1'b1);
+  if (index < 0) begin
+    fail($sformatf("log entry %08h of an ID with no operation awaiting a commit", entry));
     return;
   end
-  index = op_of_id[int'(entry[7:0])];
   ops[index].commits++;
   ops[index].committed_outcome = entry[8];
-  if (ops[index].commits > 1)
-    fail($sformatf("ID %0d committed %0d times", ops[index].id, ops[index].commits));
   if (!ops[index].formed) begin
     fail($sformatf("ID %0d committed before its parity round was driven", ops[index].id));
     return;
   end
-  if (entry[9] !== 1'b0) fail($sformatf("ID %0d committed unreliable", ops[index].id));
+  if (entry[9] !== ops[index].expect_unreliable)
+    fail($sformatf(
+         "ID %0d committed with unreliable %0d, its erasures give %0d",
+         ops[index].id,
+         entry[9],
+         ops[index].expect_unreliable
+         ));
   if (int'(entry[31:16]) != ops[index].parity_round)
     fail($sformatf(
          "ID %0d logged with round %04h, its parity round is %04h",
@@ -760,7 +939,14 @@ task automatic take_log_entry(input logic [31:0] entry);
          entry[31:16],
          ops[index].parity_round
          ));
-  if (entry[8] !== ops[index].truth)
+  if (entry[8] !== ops[index].truth && ops[index].expect_unreliable)
+    note($sformatf(
+         "unreliable ID %0d committed outcome %0d, the truth is %0d",
+         ops[index].id,
+         entry[8],
+         ops[index].truth
+         ));
+  else if (entry[8] !== ops[index].truth)
     fail($sformatf(
          "ID %0d of round %04h committed outcome %0d, the truth is %0d (decoder flip %0d, truth flip %0d)",
          ops[index].id,
@@ -774,8 +960,9 @@ task automatic take_log_entry(input logic [31:0] entry);
     note($sformatf("ID %0d committed outcome 0 as the truth", ops[index].id));
   else note($sformatf("ID %0d committed outcome 1 as the truth", ops[index].id));
 
-  // Byproduct from the truth, on transforms that stay the identity
-  if (ops[index].truth) begin
+  // Byproduct from the truth, on transforms that stay the identity. An
+  // unreliable outcome is taken as committed.
+  if (ops[index].expect_unreliable ? entry[8] : ops[index].truth) begin
     frame_x[ops[index].target] ^= ops[index].pauli[1];
     frame_z[ops[index].target] ^= ops[index].pauli[0];
   end
@@ -847,6 +1034,7 @@ task automatic finish_run(input int limit_rounds = 400);
        flush_round
        ));
   while (!(last_event_round >= flush_round) && cycle < limit) @(posedge clk);
+  flushed = 1'b1;
   dec_write(DecCtrl, {15'h0, 1'b1, 3'h0, 5'(buffer_layers), 3'h0, 5'(commit_layers)});
   while (!all_committed() && cycle < limit) wait_cycles(RoundCycles);
   wait_cycles(2 * RoundCycles);
@@ -892,8 +1080,14 @@ endtask
 task automatic check_outcome_table();
   logic [31:0] data;
   foreach (ops[i]) begin
+    bit outcome;
+    bit last_use;
+    last_use = 1'b1;
+    for (int j = i + 1; j < ops.size(); j++) if (ops[j].id == ops[i].id) last_use = 1'b0;
+    if (!last_use) continue;
+    outcome = ops[i].expect_unreliable ? ops[i].committed_outcome : ops[i].truth;
     ctl_read(lsc_tb_pkg::RegOutcome + 12'(4 * ops[i].id), data);
-    if (data[3:0] !== {1'b0, ops[i].truth, 1'b1, 1'b0})
+    if (data[3:0] !== {ops[i].expect_unreliable, outcome, 1'b1, 1'b0})
       fail($sformatf(
            "OUTCOME[%0d] reads %h, the truth gives committed, outcome %0d",
            ops[i].id,
@@ -943,11 +1137,12 @@ task automatic report_summary();
   ones = 0;
   foreach (ops[i]) if (ops[i].truth) ones++;
   note($sformatf(
-       "%0d operations (%0d with outcome 1), %0d rounds driven, %0d errors injected, %0d mask frames, %0d event frames, %0d records, %0d commits, %0d issues, %0d frame beats",
+       "%0d operations (%0d with outcome 1), %0d rounds driven, %0d errors and %0d erasures injected, %0d mask frames, %0d event frames, %0d records, %0d commits, %0d issues, %0d frame beats",
        ops.size(),
        ones,
        rounds_formed,
        errors_injected,
+       erasures,
        mask_frames_seen,
        event_frames_seen,
        records_seen,
@@ -955,6 +1150,7 @@ task automatic report_summary();
        issues_seen,
        frame_beats_seen
        ));
+  note($sformatf("records left at most %0d rounds after their parity round", worst_latency));
 endtask
 
 // Run a program from the start of the cadence to the last commit

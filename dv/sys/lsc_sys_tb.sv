@@ -204,12 +204,23 @@ module lsc_sys_tb;
       .iss_tdata  (iss_tdata)
   );
 
-  // Frame beat sink
+  // Draws of the stimulus, the same in every simulator for a seed
+  logic [63:0] draw_state;
+
+  function automatic int draw(int limit);
+    return lsc_tb_pkg::rng_below(draw_state, limit);
+  endfunction
+
+  // Frame beat sink, on a generator of its own
   int frame_backpressure;
+  logic [63:0] frame_rng;
 
   initial frm_tready = 1'b0;
 
-  always @(negedge clk) frm_tready = rst_n === 1'b1 && $urandom_range(99) >= frame_backpressure;
+  always @(negedge clk)
+    frm_tready = rst_n === 1'b1 && !lsc_tb_pkg::rng_percent(
+      frame_rng, frame_backpressure
+    );
 
   //--------------------------------------------------------------------------
   // Test control
@@ -297,7 +308,8 @@ module lsc_sys_tb;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sys_merge_zz";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    draw_state = 64'(seed) * 64'h2545_F491_4F6C_DD1D + 64'h0123;
+    frame_rng = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'h0456;
     max_cycles = 200_000;
     frame_backpressure = 0;
     init_stimulus();

@@ -4,6 +4,7 @@
 `LSC_SYS_TEST("sys_merge_zz",
               begin
   groups = 1;
+  check_latency = 1'b1;
   add_merge(0, 1'b1);
   run_program();
 end)
@@ -78,18 +79,88 @@ end)
               begin
   int steps;
   groups = 2;
-  commit_layers = 1 + $urandom_range(3);
-  buffer_layers = 1 + $urandom_range(3);
-  error_permille = 100 + $urandom_range(300);
-  seam_error_percent = $urandom_range(100);
+  commit_layers = 1 + draw(4);
+  buffer_layers = 1 + draw(4);
+  error_permille = 100 + draw(301);
+  seam_error_percent = draw(101);
   data_errors = 1'b1;
-  frame_backpressure = $urandom_range(50);
-  sequencer.set_mask_backpressure($urandom_range(25));
-  sequencer.set_issue_backpressure($urandom_range(25));
-  steps = 12 + $urandom_range(6);
+  frame_backpressure = draw(51);
+  sequencer.set_mask_backpressure(draw(26));
+  sequencer.set_issue_backpressure(draw(26));
+  steps = 12 + draw(7);
   for (int step = 0; step < steps; step++) begin
-    if ($urandom_range(2) == 0) add_measure($urandom_range(3), $urandom_range(1), 1'($urandom_range(1)));
-    else add_merge($urandom_range(1), 1'($urandom_range(1)), 1'($urandom_range(1)));
+    if (draw(3) == 0) add_measure(draw(4), draw(2), 1'(draw(2)));
+    else add_merge(draw(2), 1'(draw(2)), 1'(draw(2)));
   end
+  run_program();
+end)
+
+// Operation IDs from a pool of five, each written to the decoder's operation
+// table before its push
+`LSC_SYS_TEST("sys_id_reuse",
+              begin
+  groups = 2;
+  id_pool = 5;
+  error_permille = 200;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 16; step++) begin
+    if (step % 4 == 3) add_measure(draw(4), draw(2), 1'(draw(2)));
+    else add_merge(step % 2, 1'(draw(2)));
+  end
+  run_program();
+end)
+
+// The frame output held off for 40 rounds, so that the decoder's outputs back
+// up while the controller goes on
+`LSC_SYS_TEST("sys_frame_stall",
+              begin
+  groups = 2;
+  error_permille = 200;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 10; step++) add_merge(step % 2, 1'(draw(2)));
+  fork
+    begin
+      wait (running);
+      while (round_now < start_round + 8) @(posedge clk);
+      note("holding the frame output");
+      frame_backpressure = 100;
+      while (round_now < start_round + 48) @(posedge clk);
+      note("releasing the frame output");
+      frame_backpressure = 0;
+    end
+  join_none
+  run_program();
+end)
+
+// Erased seam words in every merge's second round, which make the merge
+// unreliable, and erased words of patch slots alone
+`LSC_SYS_TEST("sys_erasure",
+              begin
+  groups = 2;
+  erase_merge_round = 1;
+  erase_patch_percent = 20;
+  for (int step = 0; step < 8; step++) begin
+    if (step % 4 == 3) add_measure(draw(4), draw(2), 1'(draw(2)));
+    else add_merge(step % 2, 1'(draw(2)));
+  end
+  run_program();
+end)
+
+// Records by the end of round r + W + C + 1 at the reset window size, with
+// sparse errors, the controller's event frame of round r arriving in round
+// r + 1
+`LSC_SYS_TEST("sys_record_latency",
+              begin
+  groups = 2;
+  commit_layers = 4;
+  buffer_layers = 4;
+  deadline = 32;
+  check_latency = 1'b1;
+  error_permille = 200;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 8; step++) add_merge(step % 2, 1'(draw(2)));
   run_program();
 end)
