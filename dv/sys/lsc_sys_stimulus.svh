@@ -59,7 +59,7 @@ lsc_dec_errors errors;
 int distance;
 int groups;
 int used_slots;
-int graph_slots;
+int graph_slots;  // 0 for every entry, -1 for the tile's own
 slot_vec_t resource_mask[NumResources];
 slot_vec_t patch_slots[MaxTilePatches];
 int commit_layers;
@@ -141,7 +141,7 @@ task automatic init_stimulus();
   deadline = 48;
   next_id = 1;
   id_pool = 0;
-  graph_slots = NumSlots;
+  graph_slots = 0;
   check_latency = 1'b0;
   worst_latency = 0;
   erase_merge_round = 0;
@@ -260,15 +260,21 @@ task automatic configure_controller();
   do ctl_read(lsc_tb_pkg::RegMapCtrl, data); while (data[0] === 1'b1);
 endtask
 
-task automatic configure_decoder();
-  dec_write(DecCtrl, {19'h0, 5'(buffer_layers), 3'h0, 5'(commit_layers)});
-  note($sformatf("writing %0d graph entries into bank 0", graph_slots));
+// Write the first entries of bank 0, every entry when count is 0
+task automatic write_graph(input int count);
+  if (count == 0) count = NumSlots;
+  note($sformatf("writing %0d graph entries into bank 0", count));
   dec_write(DecGraphAddr, 32'h0);
-  for (int s = 0; s < graph_slots; s++) begin
+  for (int s = 0; s < count; s++) begin
     dec_write(DecGraphData0, graph_word(tile.entry[s], 0));
     dec_write(DecGraphData1, graph_word(tile.entry[s], 1));
     dec_write(DecGraphData2, graph_word(tile.entry[s], 2));
   end
+endtask
+
+task automatic configure_decoder();
+  dec_write(DecCtrl, {19'h0, 5'(buffer_layers), 3'h0, 5'(commit_layers)});
+  write_graph(graph_slots < 0 ? used_slots : graph_slots);
   dec_write(DecGraphSwap, {15'h0, 1'b0, 16'(start_round)});
 endtask
 

@@ -74,12 +74,13 @@ end)
   run_program();
 end)
 
-// Random merges and measures with conditionals, errors and backpressure
+// Random merges and measures with conditionals, errors and backpressure, on
+// C of 2 to 4 (sys_window_c1 takes C = 1)
 `LSC_SYS_TEST("sys_random",
               begin
   int steps;
   groups = 2;
-  commit_layers = 1 + draw(4);
+  commit_layers = 2 + draw(3);
   buffer_layers = 1 + draw(4);
   error_permille = 100 + draw(301);
   seam_error_percent = draw(101);
@@ -162,5 +163,45 @@ end)
   seam_error_percent = 50;
   data_errors = 1'b1;
   for (int step = 0; step < 8; step++) add_merge(step % 2, 1'(draw(2)));
+  run_program();
+end)
+
+// One commit layer a window, with errors in both groups, so that every window
+// must end within a round
+`LSC_SYS_TEST("sys_window_c1",
+              begin
+  groups = 2;
+  commit_layers = 1;
+  buffer_layers = 3;
+  error_permille = 300;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 16; step++) begin
+    if (step % 4 == 3) add_measure(draw(4), draw(2), 1'(draw(2)));
+    else add_merge(step % 2, 1'(draw(2)), 1'(draw(2)));
+  end
+  run_program();
+end)
+
+// A reset after another tile was written, then only the new tile's entries
+// written: the entries above it must read as empty, with no listing counted
+`LSC_SYS_TEST("sys_graph_after_reset",
+              begin
+  groups = 2;
+  distance = 5;
+  build_tile();
+  write_graph(used_slots);
+  note("resetting both blocks");
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  rst_n = 1'b1;
+  repeat (2) @(negedge clk);
+  distance = 3;
+  graph_slots = -1;
+  error_permille = 200;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 4; step++) add_merge(step % 2, 1'(draw(2)));
   run_program();
 end)
