@@ -226,3 +226,154 @@ without its fix.
    * - An erased word zeroes both time edges of its vertex
      - ``erased_word_edge_up``
      - Records and frame equal to the model next to erased words
+
+System test
+===========
+
+The system testbench (``dv/sys``, top module ``lsc_sys_tb``) joins one
+controller (``lsc_top``) and one decoder (``lsc_dec_top``) as a tile uses
+them. The controller's event stream drives the decoder's event input, the
+decoder's records return on the controller's correction stream, and the
+decoder watches the mask stream as the sequencer model takes it
+(``mask_valid`` is ``mask_tvalid && mask_tready``). The controller's
+testbench models drive the two APB hosts, the readout lanes, the sequencer
+and the timebase, and a sink with optional backpressure takes the decoder's
+frame beats. Both blocks leave reset together, and the cadence starts on the
+timebase with ``CTRL.SYNC_EN`` set.
+
+Tile and configuration
+----------------------
+
+Each test builds its tile with the decoder's graph builder: two or four
+patches of one distance from slot 0, a ZZ seam between patches 0 and 1 on
+context 0, an XX seam between patches 2 and 3 on context 1, and two readout
+lines of two slots on contexts 2 and 3. A readout line is a set of valid slots
+with ``FRESH`` set, a seam number of its own and no edge, so a measure's
+outcome is the raw parity of its line and no detector reads it. The same tile
+is written to the controller's patch table and boundary map and to bank 0 of
+the graph table, which is swapped in at ``START_ROUND`` before the cadence
+starts. The operation table entry of each ID is written just before the push
+of its instruction, once the last operation with that ID has committed.
+
+Truth
+-----
+
+The readout driver forms every round from the mask frame that the sequencer
+model took, so the results are those of the stabilizers that the sequencer was
+told to measure. It keeps them in the decoder's error injection:
+
+* A seam that enters the mask opens the oldest merge queued on it. Its seam
+  values are drawn, and one is flipped if their product differs from the
+  outcome that the test chose.
+* A line that enters the mask opens the oldest measure queued on it whose
+  patch left the mask, with values whose product is the chosen outcome.
+* A seam that leaves the mask closes the split of its merge, whose outcome is
+  the product of the seam values in the split round.
+* A measured patch is prepared again with every stabilizer at 0.
+
+Errors are measurement errors on patch and seam slots (optionally one on the
+seam in every merge's first round), data errors on patch qubits that touch no
+seam, and erased readout words, which the lane model leaves out. Each group of
+two patches takes at most (d-1)/2 errors or erased rounds within any W + 2
+rounds, none in the first four rounds and none after the last parity round, so
+every reliable committed outcome must equal the truth. When every parity round
+has been driven, the test waits for the event frame of the round W + 2 rounds
+later, writes ``CTRL.FLUSH`` to the decoder and waits for every commit. Every
+draw comes from one generator seeded by ``+seed``, so a test and a seed repeat
+a run exactly in either simulator.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Check
+     - Specification rule
+   * - A mask frame for every round from ``START_ROUND + 1`` on, each taken
+       whole by the end of phase 47 of the round before its own
+     - Controller: Mask stream. Decoder: Ports
+   * - Every event frame equals the results driven: event bits, erasure beat
+       and flag, lost flag, session, and the parity-round bits and operation
+       IDs of the rounds that the truth opened and closed
+     - Controller: Event stream
+   * - One final record for every listed operation, with the session, no
+       frame flip, and the time-like flip that the truth gives
+     - Decoder: Records, Operations and frame
+   * - Every operation commits exactly once, its log entry names its parity
+       round, its outcome equals the truth, and it is unreliable exactly when
+       an erased word of its context falls in one of its active rounds
+     - Controller: Commit, Parity, Outcome log
+   * - ``OUTCOME`` of every ID, ``FRAME`` composed from the byproducts of the
+       true outcomes, and one issue for every conditional whose merge
+       outcome is 1
+     - Controller: Pauli frame, Feed-forward
+   * - The XOR of every frame beat equals the observable flips of the
+       injected data errors, for the patches that were never measured
+     - Decoder: Frame beats
+   * - The controller's counters stay 0 apart from the link and sync
+       counters, which are not read. The decoder's ``CNT_NO_MASK`` reads 2,
+       because its mask monitor takes the first frame after reset to align,
+       and its other counters read 0 apart from ``CNT_LAYERS`` and
+       ``CNT_WINDOWS``
+     - Controller and decoder: Registers
+   * - Where a test asks for it, every record leaves by the end of round
+       ``r + W + C + 1``
+     - Decoder: Latency
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``sys_merge_zz``
+     - One ZZ merge and its split on two distance-3 patches, no errors, with
+       the latency check
+   * - ``sys_merge_zz_errors``
+     - Three ZZ merges with measurement and data errors, one on the seam in
+       every merge's first round
+   * - ``sys_merge_xx_errors``
+     - XX merges beside ZZ merges, with errors in both groups
+   * - ``sys_measure``
+     - Measures on both readout lines between merges, with errors
+   * - ``sys_merge_d5``
+     - Distance-5 patches with ``C = B = 3`` and two errors a group
+   * - ``sys_id_reuse``
+     - Merges and measures on five operation IDs in turn
+   * - ``sys_erasure``
+     - The seam's words erased in every merge's second round, and words of
+       patch slots alone erased in other rounds
+   * - ``sys_frame_stall``
+     - The frame output held for 40 rounds while merges go on
+   * - ``sys_graph_after_reset``
+     - Another tile written, both blocks reset, then only the new tile's
+       entries written
+   * - ``sys_record_latency``
+     - Merges with sparse errors at ``C = B = 4`` and a deadline of 32, with
+       the latency check
+   * - ``sys_window_c1``
+     - Merges, measures and conditionals at ``C = 1``, ``B = 3`` with errors
+   * - ``sys_random``
+     - Random merges, measures and conditionals on ``C`` of 2 to 4 and ``B``
+       of 1 to 4, with random error rates and backpressure on the mask,
+       issue and frame streams
+
+Running the tests
+-----------------
+
+The file list ``dv/lsc_sys_tb.f`` reads the RTL lists of both blocks, their
+checkers and the SRAM models, then the testbench files. Run the simulator with
+it, the top module ``lsc_sys_tb`` and the plusargs ``+test=NAME`` and
+``+seed=N``. The tests and their seeds are listed in
+``dv/sys/tests/tests.list``, and the tests that fail and stay in the suite, with
+their reasons, in ``dv/sys/tests/known_issues.list``, in the formats of the
+block lists. Each test prints its progress with the cycle number and ends with
+``PASS NAME`` or ``FAIL NAME``, and a cycle watchdog ends a hung test.
+
+The system test does not cover cross-instance merges, rotations, a reset of
+one block alone, or a graph swap under traffic.
