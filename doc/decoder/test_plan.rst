@@ -353,6 +353,13 @@ Tests
    * - ``sys_graph_after_reset``
      - Another tile written, both blocks reset, then only the new tile's
        entries written
+   * - ``sys_controller_restart``
+     - The controller reset alone in phase 50 of a round with eight operations
+       in flight, then configured again and started with a new session and
+       first round. Its ``CNT_DECODER_ERR`` must count every record of the
+       old run that the decoder sends after the reset, and the decoder must
+       drop one mask frame, find no mask for two more rounds and count one
+       flush
    * - ``sys_record_latency``
      - Merges with sparse errors at ``C = B = 4`` and a deadline of 32, with
        the latency check
@@ -376,4 +383,4 @@ block lists. Each test prints its progress with the cycle number and ends with
 ``PASS NAME`` or ``FAIL NAME``, and a cycle watchdog ends a hung test.
 
 The system test does not cover cross-instance merges, rotations, a reset of
-one block alone, or a graph swap under traffic.
+the decoder alone, or a graph swap under traffic.

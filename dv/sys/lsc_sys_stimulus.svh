@@ -45,6 +45,9 @@ typedef struct {
   bit committed_outcome;
   bit expect_unreliable;
   int cond_tag;
+  int session;
+  int run;
+  bit abandoned;
 } op_t;
 
 // One instruction and the operation that it starts, -1 for a conditional
@@ -73,6 +76,7 @@ op_t ops[$];
 int resource_queue[NumResources][$];
 int open_op[NumResources];
 instruction_t instructions[$];
+int instructions_pushed;
 int next_id;
 int id_pool;
 bit measured_patch[MaxTilePatches];
@@ -127,6 +131,13 @@ obs_vec_t frame_flips;
 int issues_seen;
 int issue_tags[int];
 int log_reads;
+
+// A restart of the controller alone under traffic
+int run_index;
+int old_records;
+int expected_no_mask;
+int expected_mask_drop;
+int expected_flush;
 bit check_latency;
 int worst_latency;
 bit flushed;
@@ -140,6 +151,7 @@ task automatic init_stimulus();
   session = 'h3C;
   deadline = 48;
   next_id = 1;
+  expected_no_mask = 2;
   id_pool = 0;
   graph_slots = 0;
   check_latency = 1'b0;
@@ -322,6 +334,8 @@ function automatic int new_op(int kind, int resource, int patch_a, int patch_b, 
   op.partner = -1;
   op.parity_round = -1;
   op.cond_tag = -1;
+  op.session = session;
+  op.run = run_index;
   ops.push_back(op);
   return ops.size() - 1;
 endfunction
@@ -419,11 +433,12 @@ task automatic push_op(input int index);
 endtask
 
 task automatic push_program();
-  note($sformatf("pushing %0d instructions for %0d operations", instructions.size(), ops.size()));
-  foreach (instructions[i]) begin
+  note($sformatf("pushing %0d instructions", instructions.size() - instructions_pushed));
+  for (int i = instructions_pushed; i < instructions.size(); i++) begin
     if (instructions[i].op >= 0) push_op(instructions[i].op);
     push(instructions[i].word);
   end
+  instructions_pushed = instructions.size();
   note("every instruction pushed");
 endtask
 
@@ -530,13 +545,16 @@ task automatic take_record(input logic [31:0] record, input int cycle_round);
   int index;
   int latency;
   records_seen++;
-  if (record[8] !== 1'b1 || record[11:10] !== 2'b00 || int'(record[23:16]) != session)
-    fail($sformatf("record %08h: final, frame flips or session wrong", record));
   index = op_awaiting(int'(record[7:0]), 1'b0);
   if (index < 0) begin
     fail($sformatf("record %08h of an ID with no operation awaiting one", record));
     return;
   end
+  if (record[8] !== 1'b1 || record[11:10] !== 2'b00 || int'(record[23:16]) != ops[index].session)
+    fail($sformatf("record %08h: final, frame flips or session wrong", record));
+
+  // A record of a run before a restart is dropped by the controller
+  if (ops[index].run != run_index) old_records++;
   ops[index].records++;
   ops[index].record_flip = record[9];
   if (!ops[index].formed) begin
@@ -568,7 +586,7 @@ always @(posedge clk) begin
   int cycle_phase, cycle_round;
   cycle_phase = phase_now;
   cycle_round = round_now;
-  if (rst_n === 1'b1) begin
+  if (ctl_rst_n === 1'b1 && dec_rst_n === 1'b1) begin
     if (mask_tvalid === 1'b1 && mask_tready === 1'b1) begin
       mask_beats.push_back(mask_tdata);
       if (mask_tlast === 1'b1) begin
@@ -600,7 +618,7 @@ always @(posedge clk) begin
   if (running) begin
     phase_now = (phase_now + 1) % RoundCycles;
     if (phase_now == 0) round_now = (round_now + 1) & 'hFFFF;
-  end else if (sync_seen) begin
+  end else if (sync_seen && ctl_rst_n === 1'b1) begin
     running   = 1'b1;
     phase_now = 0;
     round_now = start_round;
@@ -1011,12 +1029,12 @@ function automatic int last_parity_round();
 endfunction
 
 function automatic bit all_formed();
-  foreach (ops[i]) if (!ops[i].formed) return 1'b0;
+  foreach (ops[i]) if (!ops[i].formed && !ops[i].abandoned) return 1'b0;
   return 1'b1;
 endfunction
 
 function automatic bit all_committed();
-  foreach (ops[i]) if (ops[i].commits == 0) return 1'b0;
+  foreach (ops[i]) if (ops[i].commits == 0 && !ops[i].abandoned) return 1'b0;
   return 1'b1;
 endfunction
 
@@ -1049,19 +1067,21 @@ endtask
 
 task automatic check_counters();
   logic [31:0] data;
-  string names[10];
-  int expected[10];
 
-  // Controller: nothing late, lost, duplicated, refused or dropped
+  // Controller: nothing late, lost, duplicated, refused or dropped, apart
+  // from the records of a run before a restart
   for (int i = 0; i < lsc_tb_pkg::NumCounters; i++) begin
+    int expected;
     if (i == lsc_tb_pkg::CntLinkErr || i == lsc_tb_pkg::CntSyncErr) continue;
+    expected = i == lsc_tb_pkg::CntDecoderErr ? old_records : 0;
     ctl_read(lsc_tb_pkg::RegCntMaskLate + 12'(4 * i), data);
-    if (data != 0)
+    if (data != expected)
       fail($sformatf(
-           "controller counter %0d at %03h reads %0d",
+           "controller counter %0d at %03h reads %0d, expected %0d",
            i,
            lsc_tb_pkg::RegCntMaskLate + 12'(4 * i),
-           data
+           data,
+           expected
            ));
   end
   ctl_read(lsc_tb_pkg::RegLogStatus, data);
@@ -1073,11 +1093,13 @@ task automatic check_counters();
   // Decoder: the first two rounds have no mask frame, because the mask
   // monitor takes the first frame after reset as its alignment
   for (int i = 0; i < NumCounters; i++) begin
+    int expected;
     dec_read(DecCounters + 12'(4 * i), data);
     if (i == CntLayers || i == CntWindows) continue;
-    if (data != (i == CntNoMask ? 2 : 0))
-      fail($sformatf(
-           "decoder %s reads %0d, expected %0d", counter_name(i), data, i == CntNoMask ? 2 : 0));
+    expected = i == CntNoMask ? expected_no_mask : i == CntMaskDrop ? expected_mask_drop :
+        i == CntFlush ? expected_flush : 0;
+    if (data != expected)
+      fail($sformatf("decoder %s reads %0d, expected %0d", counter_name(i), data, expected));
   end
   dec_read(DecMaxDecode, data);
   note($sformatf("decoder MAX_DECODE %0d cycles", data));
@@ -1088,6 +1110,7 @@ task automatic check_outcome_table();
   foreach (ops[i]) begin
     bit outcome;
     bit last_use;
+    if (ops[i].run != run_index) continue;
     last_use = 1'b1;
     for (int j = i + 1; j < ops.size(); j++) if (ops[j].id == ops[i].id) last_use = 1'b0;
     if (!last_use) continue;
@@ -1106,11 +1129,16 @@ endtask
 task automatic final_checks();
   obs_vec_t care;
   foreach (ops[i]) begin
+    if (ops[i].abandoned) begin
+      if (ops[i].commits != 0)
+        fail($sformatf("ID %0d of the run before the restart committed after it", ops[i].id));
+      continue;
+    end
     if (ops[i].commits != 1)
       fail($sformatf("ID %0d committed %0d times", ops[i].id, ops[i].commits));
     if (ops[i].records != 1)
       fail($sformatf("ID %0d has %0d records from the decoder", ops[i].id, ops[i].records));
-    if (ops[i].cond_tag >= 0) begin
+    if (ops[i].cond_tag >= 0 && ops[i].run == run_index) begin
       int seen;
       seen = issue_tags.exists(ops[i].cond_tag) ? issue_tags[ops[i].cond_tag] : 0;
       if (seen != int'(ops[i].truth))
@@ -1125,6 +1153,9 @@ task automatic final_checks();
   end
   check_outcome_table();
   check_counters();
+  if (run_index > 0)
+    note($sformatf(
+         "%0d records of the run before the restart, dropped by the controller", old_records));
 
   // Frame flips of the patches that were never measured
   care = '0;
@@ -1157,6 +1188,53 @@ task automatic report_summary();
        frame_beats_seen
        ));
   note($sformatf("records left at most %0d rounds after their parity round", worst_latency));
+endtask
+
+// Reset the controller alone in phase 50, after the mask frame of the next
+// round and before the event frame of the round before, then configure it
+// again and start a run with a new session and first round
+function automatic int abandoned_ops();
+  int count;
+  count = 0;
+  foreach (ops[i]) if (ops[i].abandoned) count++;
+  return count;
+endfunction
+
+task automatic restart_controller(input int first_round, input int new_session);
+  while (!(running && phase_now == 50)) @(negedge clk);
+  note($sformatf("resetting the controller in round %04h", round_now));
+  ctl_rst_n = 1'b0;
+  running = 1'b0;
+  armed = 1'b0;
+  repeat (4) @(negedge clk);
+  ctl_rst_n = 1'b1;
+
+  // Operations in flight are gone, and the frame, the outcome table and the
+  // stabilizers start again
+  foreach (ops[i]) if (ops[i].pushed && ops[i].commits == 0) ops[i].abandoned = 1'b1;
+  note($sformatf("%0d operations were in flight", abandoned_ops()));
+  for (int r = 0; r < NumResources; r++) begin
+    resource_queue[r].delete();
+    open_op[r] = -1;
+  end
+  errors.restart();
+  previous_mask = '0;
+  last_mask_round = -1;
+  last_event_round = -1;
+  frame_x = '0;
+  frame_z = '0;
+  run_index++;
+  start_round = first_round;
+  session = new_session;
+
+  configure_controller();
+  while (!(timebase.phase >= 4 && timebase.phase <= 40)) @(negedge clk);
+  ctl_write(lsc_tb_pkg::RegCtrl, {16'h0, 8'(session), 8'h03});
+  armed = 1'b1;
+  wait (running);
+  error_first = start_round + 4;
+  error_last  = 32'h7FFF_FFFF;
+  note($sformatf("cadence started again at round %04h, session %02h", start_round, session));
 endtask
 
 // Run a program from the start of the cadence to the last commit

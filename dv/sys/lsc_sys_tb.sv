@@ -12,7 +12,8 @@ module lsc_sys_tb;
 
   // Clock and cycle count
   logic   clk;
-  logic   rst_n;
+  logic   ctl_rst_n;
+  logic   dec_rst_n;
   longint cycle;
 
   initial clk = 1'b0;
@@ -80,7 +81,7 @@ module lsc_sys_tb;
 
   lsc_top u_controller (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (ctl_rst_n),
       .round_sync   (round_sync),
       .paddr        (ctl_paddr),
       .psel         (ctl_psel),
@@ -122,7 +123,7 @@ module lsc_sys_tb;
 
   lsc_dec_top u_decoder (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (dec_rst_n),
       .paddr     (dec_paddr),
       .psel      (dec_psel),
       .penable   (dec_penable),
@@ -193,7 +194,7 @@ module lsc_sys_tb;
 
   lsc_seq_bfm sequencer (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (ctl_rst_n),
       .cycle      (cycle),
       .mask_tvalid(mask_tvalid),
       .mask_tready(mask_tready),
@@ -218,7 +219,7 @@ module lsc_sys_tb;
   initial frm_tready = 1'b0;
 
   always @(negedge clk)
-    frm_tready = rst_n === 1'b1 && !lsc_tb_pkg::rng_percent(
+    frm_tready = dec_rst_n === 1'b1 && !lsc_tb_pkg::rng_percent(
       frame_rng, frame_backpressure
     );
 
@@ -305,7 +306,8 @@ module lsc_sys_tb;
     // Keep running after a mismatch so that the test reports every one of them
     $c("Verilated::threadContextp()->errorLimit(1000000);");
 `endif
-    rst_n = 1'b0;
+    ctl_rst_n = 1'b0;
+    dec_rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sys_merge_zz";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     draw_state = 64'(seed) * 64'h2545_F491_4F6C_DD1D + 64'h0123;
@@ -317,7 +319,8 @@ module lsc_sys_tb;
 
     // Leave reset together
     repeat (8) @(negedge clk);
-    rst_n = 1'b1;
+    ctl_rst_n = 1'b1;
+    dec_rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
     // Start the named test

@@ -193,9 +193,11 @@ end)
   write_graph(used_slots);
   note("resetting both blocks");
   @(negedge clk);
-  rst_n = 1'b0;
+  ctl_rst_n = 1'b0;
+  dec_rst_n = 1'b0;
   repeat (4) @(negedge clk);
-  rst_n = 1'b1;
+  ctl_rst_n = 1'b1;
+  dec_rst_n = 1'b1;
   repeat (2) @(negedge clk);
   distance = 3;
   graph_slots = -1;
@@ -204,4 +206,37 @@ end)
   data_errors = 1'b1;
   for (int step = 0; step < 4; step++) add_merge(step % 2, 1'(draw(2)));
   run_program();
+end)
+
+// The controller reset alone in mid-run and started again with a new session
+// and first round, while the decoder holds layers and records of the old run
+`LSC_SYS_TEST("sys_controller_restart",
+              begin
+  groups = 2;
+  error_permille = 200;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 10; step++) add_merge(step % 2, 1'(draw(2)));
+  error_span = commit_layers + buffer_layers + 2;
+  error_budget = (distance - 1) / 2;
+  error_first = start_round + 4;
+  error_last = start_round + 28;
+  prepare();
+  start_traffic();
+  while (round_now < start_round + 2) @(posedge clk);
+  push_program();
+  while (round_now < start_round + 36) @(posedge clk);
+
+  // The decoder drops the mask frame of the second round after the restart,
+  // because it still keeps three of the old run, and stores that round and
+  // the first one without a mask
+  restart_controller(start_round + 'h100, session + 1);
+  expected_no_mask = 4;
+  expected_mask_drop = 1;
+  expected_flush = 1;
+  for (int step = 0; step < 6; step++) add_merge(step % 2, 1'(draw(2)));
+  while (round_now < start_round + 2) @(posedge clk);
+  push_program();
+  finish_run();
+  final_checks();
 end)
