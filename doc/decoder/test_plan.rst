@@ -343,6 +343,8 @@ Tests
      - Measures on both readout lines between merges, with errors
    * - ``sys_merge_d5``
      - Distance-5 patches with ``C = B = 3`` and two errors a group
+   * - ``sys_merge_d7``
+     - Distance-7 patches with ``C = 3``, ``B = 4`` and three errors a group
    * - ``sys_id_reuse``
      - Merges and measures on five operation IDs in turn
    * - ``sys_erasure``
@@ -350,6 +352,10 @@ Tests
        patch slots alone erased in other rounds
    * - ``sys_frame_stall``
      - The frame output held for 40 rounds while merges go on
+   * - ``sys_graph_swap``
+     - Bank 1 written with the same tile under traffic and swapped in 90
+       rounds later, with merges before and after, at ``C = B = 4`` and a low
+       error rate, and bank 1 active at the end
    * - ``sys_graph_after_reset``
      - Another tile written, both blocks reset, then only the new tile's
        entries written
@@ -365,6 +371,9 @@ Tests
        the latency check
    * - ``sys_window_c1``
      - Merges, measures and conditionals at ``C = 1``, ``B = 3`` with errors
+   * - ``sys_long_run``
+     - 80 merges with errors at ``C = B = 2``, pushed as the instruction
+       queue has room, for about 450 rounds
    * - ``sys_random``
      - Random merges, measures and conditionals on ``C`` of 2 to 4 and ``B``
        of 1 to 4, with random error rates and backpressure on the mask,
@@ -382,5 +391,5 @@ their reasons, in ``dv/sys/tests/known_issues.list``, in the formats of the
 block lists. Each test prints its progress with the cycle number and ends with
 ``PASS NAME`` or ``FAIL NAME``, and a cycle watchdog ends a hung test.
 
-The system test does not cover cross-instance merges, rotations, a reset of
-the decoder alone, or a graph swap under traffic.
+The system test does not cover cross-instance merges, rotations or a reset of
+the decoder alone.

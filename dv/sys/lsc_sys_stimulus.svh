@@ -272,11 +272,11 @@ task automatic configure_controller();
   do ctl_read(lsc_tb_pkg::RegMapCtrl, data); while (data[0] === 1'b1);
 endtask
 
-// Write the first entries of bank 0, every entry when count is 0
-task automatic write_graph(input int count);
+// Write the first entries of a bank, every entry when count is 0
+task automatic write_graph(input int count, input bit bank = 1'b0);
   if (count == 0) count = NumSlots;
-  note($sformatf("writing %0d graph entries into bank 0", count));
-  dec_write(DecGraphAddr, 32'h0);
+  note($sformatf("writing %0d graph entries into bank %0d", count, bank));
+  dec_write(DecGraphAddr, {21'h0, bank, 10'h0});
   for (int s = 0; s < count; s++) begin
     dec_write(DecGraphData0, graph_word(tile.entry[s], 0));
     dec_write(DecGraphData1, graph_word(tile.entry[s], 1));
@@ -406,6 +406,14 @@ endtask
 // Push in phases 8 to 48, so that the decision it joins is defined
 task automatic push(input logic [63:0] word);
   logic err;
+  logic [31:0] queue;
+
+  // Keep the queue below its 64 instructions, with room for one more
+  forever begin
+    ctl_read(lsc_tb_pkg::RegQueue, queue);
+    if (queue[6:0] < 7'(lsc_tb_pkg::QueueDepth - 2)) break;
+    wait_cycles(RoundCycles);
+  end
   while (running && !(phase_now >= 8 && phase_now <= 48)) @(negedge clk);
   ctl_apb.write(lsc_tb_pkg::RegInstrLo, word[31:0], 4'hF, err);
   ctl_apb.write(lsc_tb_pkg::RegInstrHi, word[63:32], 4'hF, err);
@@ -1237,8 +1245,8 @@ task automatic restart_controller(input int first_round, input int new_session);
   note($sformatf("cadence started again at round %04h, session %02h", start_round, session));
 endtask
 
-// Run a program from the start of the cadence to the last commit
-task automatic run_program();
+// Configure both blocks and run the cadence up to its third round
+task automatic start_run();
   error_span   = commit_layers + buffer_layers + 2;
   error_budget = (distance - 1) / 2;
   error_first  = start_round + 4;
@@ -1246,6 +1254,11 @@ task automatic run_program();
   prepare();
   start_traffic();
   while (round_now < start_round + 2) @(posedge clk);
+endtask
+
+// Run a program from the start of the cadence to the last commit
+task automatic run_program();
+  start_run();
   push_program();
   finish_run();
   final_checks();

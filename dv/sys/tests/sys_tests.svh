@@ -240,3 +240,61 @@ end)
   finish_run();
   final_checks();
 end)
+
+// Bank 1 written with the same tile under traffic and swapped in 90 rounds
+// after the write, with merges before and after the swap, at an error rate
+// that the decoder keeps up with at C = 4
+`LSC_SYS_TEST("sys_graph_swap",
+              begin
+  logic [31:0] status;
+  int swap_round;
+  groups = 2;
+  commit_layers = 4;
+  buffer_layers = 4;
+  error_permille = 50;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 12; step++) add_merge(step % 2, 1'(draw(2)));
+  start_run();
+  write_graph(0, 1'b1);
+  swap_round = round_now + 90;
+  note($sformatf("requesting the swap to bank 1 at round %04h", swap_round));
+  dec_write(DecGraphSwap, {15'h0, 1'b1, 16'(swap_round)});
+  push_program();
+  while (round_now < swap_round) @(posedge clk);
+  for (int step = 0; step < 12; step++) add_merge(step % 2, 1'(draw(2)));
+  push_program();
+  finish_run();
+  final_checks();
+  dec_read(12'h008, status);
+  if (status[12:10] !== 3'b011)
+    fail($sformatf("decoder STATUS reads %08h at the end, bank 1 is not active", status));
+end)
+
+// Distance-7 patches, three errors a group and span
+`LSC_SYS_TEST("sys_merge_d7",
+              begin
+  groups = 2;
+  distance = 7;
+  commit_layers = 3;
+  buffer_layers = 4;
+  error_permille = 500;
+  seam_error_percent = 100;
+  data_errors = 1'b1;
+  for (int step = 0; step < 6; step++) begin
+    if (step == 4) add_measure(1, 1, 1'(draw(2)));
+    else add_merge(step % 2, 1'(draw(2)));
+  end
+  run_program();
+end)
+
+// Merges with errors for about 450 rounds at C = B = 2
+`LSC_SYS_TEST("sys_long_run",
+              begin
+  groups = 2;
+  error_permille = 200;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 80; step++) add_merge(step % 2, 1'(draw(2)));
+  run_program();
+end)
