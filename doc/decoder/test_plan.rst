@@ -366,6 +366,13 @@ Tests
        old run that the decoder sends after the reset, and the decoder must
        drop one mask frame, find no mask for two more rounds and count one
        flush
+   * - ``sys_decoder_restart``
+     - The decoder reset alone in phase 50 of a round once every operation
+       has reached its parity round, then configured again, with bank 0
+       swapped in 85 rounds later. The operations whose event frames it had
+       taken must stay in flight, those whose frames came after the reset
+       must commit with a record of seam 0, and merges after the swap must
+       commit as usual
    * - ``sys_record_latency``
      - Merges with sparse errors at ``C = B = 4`` and a deadline of 32, with
        the latency check
@@ -391,5 +398,4 @@ their reasons, in ``dv/sys/tests/known_issues.list``, in the formats of the
 block lists. Each test prints its progress with the cycle number and ends with
 ``PASS NAME`` or ``FAIL NAME``, and a cycle watchdog ends a hung test.
 
-The system test does not cover cross-instance merges, rotations or a reset of
-the decoder alone.
+The system test does not cover cross-instance merges or rotations.

@@ -138,6 +138,8 @@ int old_records;
 int expected_no_mask;
 int expected_mask_drop;
 int expected_flush;
+int expected_no_seam;
+bit check_frames;
 bit check_latency;
 int worst_latency;
 bit flushed;
@@ -152,6 +154,7 @@ task automatic init_stimulus();
   deadline = 48;
   next_id = 1;
   expected_no_mask = 2;
+  check_frames = 1'b1;
   id_pool = 0;
   graph_slots = 0;
   check_latency = 1'b0;
@@ -1105,7 +1108,7 @@ task automatic check_counters();
     dec_read(DecCounters + 12'(4 * i), data);
     if (i == CntLayers || i == CntWindows) continue;
     expected = i == CntNoMask ? expected_no_mask : i == CntMaskDrop ? expected_mask_drop :
-        i == CntFlush ? expected_flush : 0;
+        i == CntFlush ? expected_flush : i == CntNoSeam ? expected_no_seam : 0;
     if (data != expected)
       fail($sformatf("decoder %s reads %0d, expected %0d", counter_name(i), data, expected));
   end
@@ -1124,6 +1127,15 @@ task automatic check_outcome_table();
     if (!last_use) continue;
     outcome = ops[i].expect_unreliable ? ops[i].committed_outcome : ops[i].truth;
     ctl_read(lsc_tb_pkg::RegOutcome + 12'(4 * ops[i].id), data);
+
+    // An operation whose records a decoder reset dropped stays in flight
+    if (ops[i].abandoned) begin
+      if (data[1:0] !== 2'b01)
+        fail($sformatf(
+             "OUTCOME[%0d] reads %h, the operation should still be in flight", ops[i].id, data[3:0]
+             ));
+      continue;
+    end
     if (data[3:0] !== {ops[i].expect_unreliable, outcome, 1'b1, 1'b0})
       fail($sformatf(
            "OUTCOME[%0d] reads %h, the truth gives committed, outcome %0d",
@@ -1139,7 +1151,7 @@ task automatic final_checks();
   foreach (ops[i]) begin
     if (ops[i].abandoned) begin
       if (ops[i].commits != 0)
-        fail($sformatf("ID %0d of the run before the restart committed after it", ops[i].id));
+        fail($sformatf("ID %0d committed after a reset dropped it", ops[i].id));
       continue;
     end
     if (ops[i].commits != 1)
@@ -1166,6 +1178,7 @@ task automatic final_checks();
          "%0d records of the run before the restart, dropped by the controller", old_records));
 
   // Frame flips of the patches that were never measured
+  if (!check_frames) return;
   care = '0;
   for (int p = 0; p < 2 * groups; p++) if (!measured_patch[p]) care[2*p+:2] = 2'b11;
   if ((frame_flips & care) !== (errors.obs_truth & care))

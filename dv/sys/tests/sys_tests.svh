@@ -298,3 +298,54 @@ end)
   for (int step = 0; step < 80; step++) add_merge(step % 2, 1'(draw(2)));
   run_program();
 end)
+
+// The decoder reset alone once every operation has reached its parity round,
+// then configured again. The operations whose records it dropped stay in
+// flight in the controller, the ones listed after the reset commit with no
+// flip, and new merges after the swap commit as usual.
+`LSC_SYS_TEST("sys_decoder_restart",
+              begin
+  int swap_round;
+  groups = 2;
+  error_permille = 200;
+  seam_error_percent = 50;
+  data_errors = 1'b1;
+  for (int step = 0; step < 8; step++) add_merge(step % 2, 1'(draw(2)));
+  start_run();
+  error_last = start_round + 24;
+  push_program();
+  while (!all_formed()) @(posedge clk);
+  while (!(running && phase_now == 50)) @(negedge clk);
+  note($sformatf("resetting the decoder in round %04h", round_now));
+  dec_rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  dec_rst_n = 1'b1;
+
+  // An operation whose event frame the decoder took before the reset loses
+  // its record. One whose frame comes after it gets a record with no flip,
+  // because the reset cleared its operation table entry.
+  foreach (ops[i])
+  if (ops[i].commits == 0 && ops[i].parity_round <= last_event_round) ops[i].abandoned = 1'b1;
+  else if (ops[i].commits == 0) expected_no_seam++;
+  note($sformatf("%0d operations lost their records, %0d will get a record of seam 0",
+                 abandoned_ops(), expected_no_seam));
+
+  // The mask frame of the next round was sent before the reset and the one
+  // after it aligns the monitor, so the event frames of the round before the
+  // reset and of the three after it find no mask. The corrections of the
+  // layers that the reset dropped never reach the frame beats.
+  expected_no_mask = 4;
+  check_frames = 1'b0;
+  dec_write(DecCtrl, {19'h0, 5'(buffer_layers), 3'h0, 5'(commit_layers)});
+  write_graph(graph_slots);
+  swap_round = round_now + 85;
+  note($sformatf("requesting bank 0 again at round %04h", swap_round));
+  dec_write(DecGraphSwap, {15'h0, 1'b0, 16'(swap_round)});
+  while (round_now < swap_round + 2) @(posedge clk);
+  error_first = swap_round + 4;
+  error_last  = 32'h7FFF_FFFF;
+  for (int step = 0; step < 8; step++) add_merge(step % 2, 1'(draw(2)));
+  push_program();
+  finish_run();
+  final_checks();
+end)
