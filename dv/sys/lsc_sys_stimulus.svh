@@ -230,7 +230,7 @@ task automatic build_tile();
   for (int r = 0; r < NumResources; r++) resource_mask[r] = '0;
   for (int g = 0; g < groups; g++) resource_mask[g] = tile.seam_mask(g);
 
-  // Lines are valid slots on no edge, so no detector ever reads them
+  // Add the lines as valid slots on no edge, so that no detector reads them
   for (int l = 0; l < NumLines; l++)
     for (int i = 0; i < LineSlots; i++) begin
       tile.entry[base].valid = 1'b1;
@@ -377,7 +377,7 @@ task automatic add_merge(input int g, input bit outcome, input bit with_cond = 1
                          ),
                          split});
 
-  // Gate code 3 goes to the sequencer and leaves the frame alone
+  // Use gate code 3, which goes to the sequencer and leaves the frame alone
   if (with_cond) begin
     ops[merge].cond_tag = merge & 255;
     instructions.push_back(
@@ -481,7 +481,7 @@ task automatic take_mask_frame(input int cycle_round, input int cycle_phase);
   mask_of_round[round] = beats_to_slots(mask_beats, 1);
   mask_frames_seen++;
 
-  // Every round from the second on has its frame, complete by phase 47 of the round before
+  // Check that every round from the second on has a frame, whole by phase 47 of the round before
   if (last_mask_round < 0 && round != ((start_round + 1) & 'hFFFF))
     fail($sformatf("the first mask frame is of round %04h", round));
   if (last_mask_round >= 0 && round != ((last_mask_round + 1) & 'hFFFF))
@@ -512,7 +512,7 @@ task automatic take_event_frame();
     fail($sformatf("event frame of round %04h carries session %02h", round, event_beats[0][63:56]));
   if (!events_of_round.exists(round)) return;
 
-  // Rounds that the readout driver formed come back as the truth made them
+  // Compare the rounds that the readout driver formed with the truth
   events = beats_to_slots(event_beats, 2);
   if (event_beats[0][16] !== 1'b0 || event_beats[0][17] !== (erased_of_round[round] != '0)
       || event_beats[1] !== erased_of_round[round])
@@ -564,7 +564,7 @@ task automatic take_record(input logic [31:0] record, input int cycle_round);
   if (record[8] !== 1'b1 || record[11:10] !== 2'b00 || int'(record[23:16]) != ops[index].session)
     fail($sformatf("record %08h: final, frame flips or session wrong", record));
 
-  // A record of a run before a restart is dropped by the controller
+  // Count the records of a run before a restart, which the controller drops
   if (ops[index].run != run_index) old_records++;
   ops[index].records++;
   ops[index].record_flip = record[9];
@@ -573,7 +573,7 @@ task automatic take_record(input logic [31:0] record, input int cycle_round);
     return;
   end
 
-  // With no backlog a record leaves by the end of round r + W + C + 1
+  // Check that a record leaves by the end of round r + W + C + 1
   latency = cycle_round - ops[index].parity_round;
   if (latency > worst_latency) worst_latency = latency;
   if (check_latency && !flushed && latency > 2 * commit_layers + buffer_layers + 1)
@@ -738,7 +738,7 @@ task automatic inject_errors(input int round, input slot_vec_t mask, input int l
     if (ops[listed[i]].resource == g && ops[listed[i]].kind != lsc_tb_pkg::OpSplit)
       seam_opens = 1'b1;
 
-    // A seam result of the merge's first round, which only the next round shows
+    // Flip a seam result of the merge's first round, which only the next round shows
     if (seam_opens && draw(100) < seam_error_percent) kind = 1;
     else if (draw(1000) < error_permille) kind = draw(data_errors ? 3 : 2);
     else continue;
@@ -852,7 +852,7 @@ task automatic form_round(input int round, input slot_vec_t mask, input slot_vec
   truth_before = errors.op_truth.size();
   errors.start_round(round_t'(round), session_t'(session), mask);
 
-  // Openings and closings of seams and lines
+  // Open and close seams and lines
   for (int r = 0; r < NumResources; r++) begin
     bit now_in, was_in, next_in;
     now_in  = (mask & resource_mask[r]) != '0;
@@ -868,14 +868,14 @@ task automatic form_round(input int round, input slot_vec_t mask, input slot_vec
     end
   end
 
-  // A measured patch is prepared again, with every stabilizer at 0
+  // Prepare a measured patch again, with every stabilizer at 0
   for (int p = 0; p < 2 * groups; p++)
     if ((mask & patch_slots[p]) == '0) begin
       errors.value &= ~patch_slots[p];
       measured_patch[p] = 1'b1;
     end
 
-  // Outcomes of the operations listed here, before this round's errors
+  // Take the outcomes of the operations listed here, before this round's errors
   listed_of_round[round] = '0;
   ids_of_round[round] = '0;
   foreach (listed[i]) begin
@@ -903,7 +903,7 @@ task automatic form_round(input int round, input slot_vec_t mask, input slot_vec
       if (ops[listed[j]].id == int'(errors.op_truth[i].id))
         ops[listed[j]].truth_flip = errors.op_truth[i].flip;
 
-  // Erased words read 0 in the controller, which the flips must undo too
+  // Read erased words as 0, as the controller does, and let the flips undo them
   erased_ones = errors.previous_result & erased_slots;
   foreach (listed[j])
     ops[listed[j]].truth_flip ^= ^(erased_ones & resource_mask[ops[listed[j]].resource]);
@@ -995,8 +995,8 @@ task automatic take_log_entry(input logic [31:0] entry);
     note($sformatf("ID %0d committed outcome 0 as the truth", ops[index].id));
   else note($sformatf("ID %0d committed outcome 1 as the truth", ops[index].id));
 
-  // Byproduct from the truth, on transforms that stay the identity. An
-  // unreliable outcome is taken as committed.
+  // Apply the byproduct of the true outcome, on transforms that stay the
+  // identity. An unreliable outcome is taken as committed.
   if (ops[index].expect_unreliable ? entry[8] : ops[index].truth) begin
     frame_x[ops[index].target] ^= ops[index].pauli[1];
     frame_z[ops[index].target] ^= ops[index].pauli[0];
@@ -1079,8 +1079,8 @@ endtask
 task automatic check_counters();
   logic [31:0] data;
 
-  // Controller: nothing late, lost, duplicated, refused or dropped, apart
-  // from the records of a run before a restart
+  // Check that the controller counted nothing late, lost, duplicated,
+  // refused or dropped, apart from the records of a run before a restart
   for (int i = 0; i < lsc_tb_pkg::NumCounters; i++) begin
     int expected;
     if (i == lsc_tb_pkg::CntLinkErr || i == lsc_tb_pkg::CntSyncErr) continue;
@@ -1101,8 +1101,8 @@ task automatic check_counters();
   if (data[15:0] !== {frame_z, frame_x})
     fail($sformatf("FRAME reads %04h, the truth composes %04h", data[15:0], {frame_z, frame_x}));
 
-  // Decoder: the first two rounds have no mask frame, because the mask
-  // monitor takes the first frame after reset as its alignment
+  // Check the decoder's counters. The first two rounds have no mask frame,
+  // because the mask monitor takes the first frame after reset to align.
   for (int i = 0; i < NumCounters; i++) begin
     int expected;
     dec_read(DecCounters + 12'(4 * i), data);
@@ -1128,7 +1128,7 @@ task automatic check_outcome_table();
     outcome = ops[i].expect_unreliable ? ops[i].committed_outcome : ops[i].truth;
     ctl_read(lsc_tb_pkg::RegOutcome + 12'(4 * ops[i].id), data);
 
-    // An operation whose records a decoder reset dropped stays in flight
+    // Expect an operation whose record a decoder reset dropped to stay in flight
     if (ops[i].abandoned) begin
       if (data[1:0] !== 2'b01)
         fail($sformatf(
@@ -1177,7 +1177,7 @@ task automatic final_checks();
     note($sformatf(
          "%0d records of the run before the restart, dropped by the controller", old_records));
 
-  // Frame flips of the patches that were never measured
+  // Compare the frame flips of the patches that were never measured
   if (!check_frames) return;
   care = '0;
   for (int p = 0; p < 2 * groups; p++) if (!measured_patch[p]) care[2*p+:2] = 2'b11;
@@ -1230,8 +1230,8 @@ task automatic restart_controller(input int first_round, input int new_session);
   repeat (4) @(negedge clk);
   ctl_rst_n = 1'b1;
 
-  // Operations in flight are gone, and the frame, the outcome table and the
-  // stabilizers start again
+  // Drop the operations in flight, and start the frame, the outcome table
+  // and the stabilizers again
   foreach (ops[i]) if (ops[i].pushed && ops[i].commits == 0) ops[i].abandoned = 1'b1;
   note($sformatf("%0d operations were in flight", abandoned_ops()));
   for (int r = 0; r < NumResources; r++) begin
