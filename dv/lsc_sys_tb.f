@@ -9,6 +9,7 @@ dv/tb/lsc_tb_pkg.sv
 dv/dec/tb/lsc_dec_tb_pkg.sv
 dv/dec/tb/lsc_dec_graph_builder.sv
 dv/dec/tb/lsc_dec_errors.sv
+dv/dec/tb/lsc_dec_model.sv
 dv/tb/lsc_apb_bfm.sv
 dv/tb/lsc_lane_bfm.sv
 dv/tb/lsc_seq_bfm.sv

@@ -312,6 +312,11 @@ Checks
    * - The XOR of every frame beat equals the observable flips of the
        injected data errors, for the patches that were never measured
      - Decoder: Frame beats
+   * - Every record and frame beat equals the decoder's reference model, fed
+       with the mask and event frames and the register writes as the
+       decoder's ports take them, in order, and none is missing when the test
+       ends apart from the frame beat of a window that may still run
+     - Decoder: Records, Frame beats, The decoding problem
    * - The controller's counters stay 0 apart from the link and sync
        counters, which are not read. The decoder's ``CNT_NO_MASK`` reads 2,
        because its mask monitor takes the first frame after reset to align,

@@ -200,6 +200,7 @@ task automatic dec_write(input logic [11:0] addr, input logic [31:0] data);
   logic err;
   dec_apb.write(addr, data, 4'hF, err);
   if (err !== 1'b0) fail($sformatf("decoder write of %08h to %03h failed", data, addr));
+  else model_write(addr, data);
 endtask
 
 task automatic dec_read(input logic [11:0] addr, output logic [31:0] data);
@@ -1173,6 +1174,7 @@ task automatic final_checks();
   end
   check_outcome_table();
   check_counters();
+  model_final();
   if (run_index > 0)
     note($sformatf(
          "%0d records of the run before the restart, dropped by the controller", old_records));

@@ -5,6 +5,7 @@ module lsc_sys_tb;
   import lsc_dec_tb_pkg::*;
   import lsc_dec_graph_builder_pkg::*;
   import lsc_dec_errors_pkg::*;
+  import lsc_dec_model_pkg::*;
 
   localparam int RoundCycles = lsc_tb_pkg::RoundCycles;
   localparam int ControllerWords = lsc_tb_pkg::NumWords;
@@ -255,6 +256,10 @@ module lsc_sys_tb;
   endfunction
 
   `include "lsc_sys_stimulus.svh"
+  `include "lsc_sys_model.svh"
+
+  // Reset the model with the decoder
+  always @(negedge dec_rst_n) if (dec_model != null) model_reset();
 
   task automatic end_test();
     if (finishing) return;
@@ -315,6 +320,7 @@ module lsc_sys_tb;
     max_cycles = 200_000;
     frame_backpressure = 0;
     init_stimulus();
+    model_init();
     $display("%s: seed %0d", test_name, seed);
 
     // Leave reset together
