@@ -41,7 +41,7 @@ endtask
 task automatic model_write(input logic [11:0] addr, input logic [31:0] data);
   case (addr)
     DecCtrl: begin
-      void'(dec_model.ctrl_write(data[4:0], data[12:8]));
+      void'(dec_model.ctrl_write(32'(data[4:0]), 32'(data[12:8])));
       if (data[16]) begin
         if (model_event_beats.size() > 0) flush_deferred = 1'b1;
         else dec_model.flush();
