@@ -378,6 +378,11 @@ Tests
        taken must stay in flight, those whose frames came after the reset
        must commit with a record of seam 0, and merges after the swap must
        commit as usual
+   * - ``sys_decoder_no_bank``
+     - The decoder reset alone at ``C = B = 4`` with no errors and left with
+       no active bank for 100 rounds, with the latency check on the records
+       of the operations listed after the reset, then configured again for
+       more merges
    * - ``sys_record_latency``
      - Merges with sparse errors at ``C = B = 4`` and a deadline of 32, with
        the latency check

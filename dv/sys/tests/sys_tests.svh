@@ -349,3 +349,43 @@ end)
   finish_run();
   final_checks();
 end)
+
+// The decoder reset alone at C = B = 4 with no errors, then left with no
+// active bank for 100 rounds before it is configured again. Its windows of
+// layers with no valid slot must keep up with the stream, and the records of
+// the operations listed after the reset must leave by r + W + C + 1.
+`LSC_SYS_TEST("sys_decoder_no_bank",
+              begin
+  int swap_round;
+  groups = 2;
+  commit_layers = 4;
+  buffer_layers = 4;
+  check_latency = 1'b1;
+  for (int step = 0; step < 8; step++) add_merge(step % 2, 1'(draw(2)));
+  start_run();
+  push_program();
+  while (!all_formed()) @(posedge clk);
+  while (!(running && phase_now == 50)) @(negedge clk);
+  note($sformatf("resetting the decoder in round %04h", round_now));
+  dec_rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  dec_rst_n = 1'b1;
+  foreach (ops[i])
+  if (ops[i].commits == 0 && ops[i].parity_round <= last_event_round) ops[i].abandoned = 1'b1;
+  else if (ops[i].commits == 0) expected_no_seam++;
+  note($sformatf("%0d operations lost their records, %0d will get a record of seam 0",
+                 abandoned_ops(), expected_no_seam));
+  expected_no_mask = 4;
+  swap_round = round_now + 100;
+  while (round_now < swap_round) @(posedge clk);
+  dec_write(DecCtrl, {19'h0, 5'(buffer_layers), 3'h0, 5'(commit_layers)});
+  write_graph(graph_slots);
+  swap_round = round_now + 85;
+  note($sformatf("requesting bank 0 again at round %04h", swap_round));
+  dec_write(DecGraphSwap, {15'h0, 1'b0, 16'(swap_round)});
+  while (round_now < swap_round + 2) @(posedge clk);
+  for (int step = 0; step < 4; step++) add_merge(step % 2, 1'(draw(2)));
+  push_program();
+  finish_run();
+  final_checks();
+end)
