@@ -153,7 +153,7 @@ task automatic init_stimulus();
   session = 'h3C;
   deadline = 48;
   next_id = 1;
-  expected_no_mask = 2;
+  expected_no_mask = 1;
   check_frames = 1'b1;
   id_pool = 0;
   graph_slots = 0;
@@ -1102,8 +1102,9 @@ task automatic check_counters();
   if (data[15:0] !== {frame_z, frame_x})
     fail($sformatf("FRAME reads %04h, the truth composes %04h", data[15:0], {frame_z, frame_x}));
 
-  // Check the decoder's counters. The first two rounds have no mask frame,
-  // because the mask monitor takes the first frame after reset to align.
+  // Check the decoder's counters. The event input drops the frame of the
+  // first round uncounted, and the second round finds no mask because the
+  // mask monitor takes its frame to align.
   for (int i = 0; i < NumCounters; i++) begin
     int expected;
     dec_read(DecCounters + 12'(4 * i), data);
@@ -1213,9 +1214,6 @@ task automatic report_summary();
   note($sformatf("records left at most %0d rounds after their parity round", worst_latency));
 endtask
 
-// Reset the controller alone in phase 50, after the mask frame of the next
-// round and before the event frame of the round before, then configure it
-// again and start a run with a new session and first round
 function automatic int abandoned_ops();
   int count;
   count = 0;
@@ -1223,6 +1221,69 @@ function automatic int abandoned_ops();
   return count;
 endfunction
 
+// Operations that form_round will list in a round, from the masks around it
+function automatic int listings_due(int round);
+  int count;
+  slot_vec_t earlier, mask, later;
+  if (!mask_of_round.exists(round) || !mask_of_round.exists((round + 1) & 'hFFFF)) return -1;
+  earlier = mask_of_round.exists((round - 1) & 'hFFFF) ? mask_of_round[(round-1)&'hFFFF] : '0;
+  mask = mask_of_round[round];
+  later = mask_of_round[(round+1)&'hFFFF];
+  count = 0;
+  for (int r = 0; r < NumResources; r++) begin
+    bit now_in;
+    now_in = (mask & resource_mask[r]) != '0;
+    if (now_in && (earlier & resource_mask[r]) == '0) count++;
+    if (now_in && (later & resource_mask[r]) == '0 && r < NumGroups) count++;
+  end
+  return count;
+endfunction
+
+function automatic int unformed_ops();
+  int count;
+  count = 0;
+  foreach (ops[i]) if (!ops[i].formed && !ops[i].abandoned) count++;
+  return count;
+endfunction
+
+// Reset the decoder alone in phase 50 of the last round that lists
+// operations, then sort the operations by what the reset leaves them. The
+// event frame of the round before starts after the reset, so the decoder
+// drops it whole, and the frame of the last round is the first it takes.
+task automatic reset_decoder_in_last_round();
+  int dropped_round;
+  forever begin
+    @(negedge clk);
+    if (running && phase_now == 50 && unformed_ops() > 0
+        && unformed_ops() == listings_due(round_now))
+      break;
+  end
+  dropped_round = (round_now - 1) & 'hFFFF;
+  note($sformatf("resetting the decoder in round %04h", round_now));
+  dec_rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  dec_rst_n = 1'b1;
+
+  // Wait for the last round's operations
+  while (!all_formed()) @(posedge clk);
+
+  // An operation loses its record when the decoder had not sent it, and its
+  // event frame came before the reset or is the dropped one. One listed in
+  // the last round gets a record with no flip, because the reset cleared its
+  // operation table entry.
+  foreach (ops[i])
+  if (ops[i].records == 0 && ops[i].parity_round <= dropped_round) ops[i].abandoned = 1'b1;
+  else if (ops[i].records == 0) expected_no_seam++;
+  note($sformatf(
+       "%0d operations lost their records, %0d will get a record of seam 0",
+       abandoned_ops(),
+       expected_no_seam
+       ));
+endtask
+
+// Reset the controller alone in phase 50, after the mask frame of the next
+// round and before the event frame of the round before, then configure it
+// again and start a run with a new session and first round
 task automatic restart_controller(input int first_round, input int new_session);
   while (!(running && phase_now == 50)) @(negedge clk);
   note($sformatf("resetting the controller in round %04h", round_now));

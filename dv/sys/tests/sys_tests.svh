@@ -227,11 +227,13 @@ end)
   push_program();
   while (round_now < start_round + 36) @(posedge clk);
 
-  // The decoder drops the mask frame of the second round after the restart,
-  // because it still keeps three of the old run, and stores that round and
-  // the first one without a mask
+  // The mask frame of the second round after the restart arrives while the
+  // decoder keeps three of the old run and the first of the new one, so it
+  // is dropped. The event frame of the first round then releases the old
+  // ones. The first and second rounds find no mask, after the one of the
+  // start of the test.
   restart_controller(start_round + 'h100, session + 1);
-  expected_no_mask = 4;
+  expected_no_mask = 3;
   expected_mask_drop = 1;
   expected_flush = 1;
   for (int step = 0; step < 6; step++) add_merge(step % 2, 1'(draw(2)));
@@ -299,10 +301,10 @@ end)
   run_program();
 end)
 
-// The decoder reset alone once every operation has reached its parity round,
-// then configured again. The operations whose records it dropped stay in
-// flight in the controller, the ones listed after the reset commit with no
-// flip, and new merges after the swap commit as usual.
+// The decoder reset alone in the last round that lists operations, then
+// configured again. The operations whose records it dropped stay in flight in
+// the controller, the ones listed in that round commit with no flip, and new
+// merges after the swap commit as usual.
 `LSC_SYS_TEST("sys_decoder_restart",
               begin
   int swap_round;
@@ -314,27 +316,13 @@ end)
   start_run();
   error_last = start_round + 24;
   push_program();
-  while (!all_formed()) @(posedge clk);
-  while (!(running && phase_now == 50)) @(negedge clk);
-  note($sformatf("resetting the decoder in round %04h", round_now));
-  dec_rst_n = 1'b0;
-  repeat (4) @(negedge clk);
-  dec_rst_n = 1'b1;
-
-  // An operation whose event frame the decoder took before the reset loses
-  // its record. One whose frame comes after it gets a record with no flip,
-  // because the reset cleared its operation table entry.
-  foreach (ops[i])
-  if (ops[i].commits == 0 && ops[i].parity_round <= last_event_round) ops[i].abandoned = 1'b1;
-  else if (ops[i].commits == 0) expected_no_seam++;
-  note($sformatf("%0d operations lost their records, %0d will get a record of seam 0",
-                 abandoned_ops(), expected_no_seam));
+  reset_decoder_in_last_round();
 
   // The mask frame of the next round was sent before the reset and the one
-  // after it aligns the monitor, so the event frames of the round before the
-  // reset and of the three after it find no mask. The corrections of the
+  // after it aligns the monitor, so the event frames of the round of the
+  // reset and of the two after it find no mask. The corrections of the
   // layers that the reset dropped never reach the frame beats.
-  expected_no_mask = 4;
+  expected_no_mask = 3;
   check_frames = 1'b0;
   dec_write(DecCtrl, {19'h0, 5'(buffer_layers), 3'h0, 5'(commit_layers)});
   write_graph(graph_slots);
@@ -353,7 +341,7 @@ end)
 // The decoder reset alone at C = B = 4 with no errors, then left with no
 // active bank for 100 rounds before it is configured again. Its windows of
 // layers with no valid slot must keep up with the stream, and the records of
-// the operations listed after the reset must leave by r + W + C + 1.
+// the operations listed in the round of the reset must leave by r + W + C + 1.
 `LSC_SYS_TEST("sys_decoder_no_bank",
               begin
   int swap_round;
@@ -364,18 +352,8 @@ end)
   for (int step = 0; step < 8; step++) add_merge(step % 2, 1'(draw(2)));
   start_run();
   push_program();
-  while (!all_formed()) @(posedge clk);
-  while (!(running && phase_now == 50)) @(negedge clk);
-  note($sformatf("resetting the decoder in round %04h", round_now));
-  dec_rst_n = 1'b0;
-  repeat (4) @(negedge clk);
-  dec_rst_n = 1'b1;
-  foreach (ops[i])
-  if (ops[i].commits == 0 && ops[i].parity_round <= last_event_round) ops[i].abandoned = 1'b1;
-  else if (ops[i].commits == 0) expected_no_seam++;
-  note($sformatf("%0d operations lost their records, %0d will get a record of seam 0",
-                 abandoned_ops(), expected_no_seam));
-  expected_no_mask = 4;
+  reset_decoder_in_last_round();
+  expected_no_mask = 3;
   swap_round = round_now + 100;
   while (round_now < swap_round) @(posedge clk);
   dec_write(DecCtrl, {19'h0, 5'(buffer_layers), 3'h0, 5'(commit_layers)});
