@@ -1272,8 +1272,10 @@ task automatic reset_decoder_in_last_round();
   // the last round gets a record with no flip, because the reset cleared its
   // operation table entry.
   foreach (ops[i])
-  if (ops[i].records == 0 && ops[i].parity_round <= dropped_round) ops[i].abandoned = 1'b1;
-  else if (ops[i].records == 0) expected_no_seam++;
+  if (ops[i].records == 0 && ops[i].parity_round <= dropped_round) begin
+    ops[i].abandoned = 1'b1;
+    note($sformatf("ID %0d of round %04h loses its record", ops[i].id, ops[i].parity_round));
+  end else if (ops[i].records == 0) expected_no_seam++;
   note($sformatf(
        "%0d operations lost their records, %0d will get a record of seam 0",
        abandoned_ops(),
