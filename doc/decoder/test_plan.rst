@@ -485,11 +485,12 @@ Checks
        ends apart from the frame beat of a window that may still run
      - Decoder: Records, Frame beats, The decoding problem
    * - The controller's counters stay 0 apart from the link and sync
-       counters, which are not read. The decoder's ``CNT_NO_MASK`` reads 2,
-       because its mask monitor takes the first frame after reset to align,
-       and its other counters read 0 apart from ``CNT_LAYERS`` and
-       ``CNT_WINDOWS``
-     - Controller and decoder: Registers
+       counters, which are not read. The decoder's ``CNT_NO_MASK`` reads 1,
+       because its event input drops the frame of ``START_ROUND`` without
+       counting it and its mask monitor takes the mask frame of
+       ``START_ROUND + 1`` to align. Its other counters read 0 apart from
+       ``CNT_LAYERS`` and ``CNT_WINDOWS``
+     - Controller and decoder: Registers. Decoder: Reset
    * - Where a test asks for it, every record leaves by the end of round
        ``r + W + C + 1``
      - Decoder: Latency
@@ -539,17 +540,18 @@ Tests
        drop one mask frame, find no mask for two more rounds and count one
        flush
    * - ``sys_decoder_restart``
-     - The decoder reset alone in phase 50 of a round once every operation
-       has reached its parity round, then configured again, with bank 0
-       swapped in 85 rounds later. The operations whose event frames it had
-       taken must stay in flight, those whose frames came after the reset
-       must commit with a record of seam 0, and merges after the swap must
-       commit as usual
+     - The decoder reset alone in phase 50 of the last round that lists
+       operations, then configured again, with bank 0 swapped in 85 rounds
+       later. The event frame of the round before starts after the reset, so
+       the decoder drops it. The operations whose records it had not sent by
+       the reset and whose frames it had taken or dropped must stay in
+       flight, those listed in the round of the reset must commit with a
+       record of seam 0, and merges after the swap must commit as usual
    * - ``sys_decoder_no_bank``
      - The decoder reset alone at ``C = B = 4`` with no errors and left with
        no active bank for 100 rounds, with the latency check on the records
-       of the operations listed after the reset, then configured again for
-       more merges
+       of the operations listed in the round of the reset, then configured
+       again for more merges
    * - ``sys_record_latency``
      - Merges with sparse errors at ``C = B = 4`` and a deadline of 32, with
        the latency check
