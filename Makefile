@@ -120,7 +120,12 @@ VERILATOR_ERROR_PATTERN := %(Error|Fatal)
 
 # Test runs, one per test, seed and simulator. Verilator comes first, so that
 # its long build starts at once and the simulator's runs fill the other jobs.
+# The system test feeds no coverage figure, so it runs in the simulator alone
+ifeq ($(BLOCK),sys)
+SIMULATORS := sim
+else
 SIMULATORS := verilator sim
+endif
 TEST_RUNS := $(shell awk '{ sub(/\#.*/, "") } NF == 2 { print $$1 "." $$2 }' \
 	$(TEST_LIST) 2> /dev/null)
 RESULTS := $(foreach simulator,$(SIMULATORS), \
