@@ -2230,9 +2230,9 @@ task automatic expect_neighbor_sent(input longint at_cycle, input string what);
 endtask
 
 // neighbor_w sends no report for a tag, so every round times out
-function automatic void skip_reports(int tag);
+task automatic skip_reports(int tag);
   for (int k = 0; k <= 3; k++) neighbor_w.set_partner_round(tag, k, 1'b0, 1'b0, 1'b1);
-endfunction
+endtask
 
 // dut_b resets so that dut_a decodes its HELLO in a given cycle, which
 // cancels the partner that dut_a holds on the east link
