@@ -280,7 +280,7 @@ module lsc_sched_checker
     // Heads change only when popped and are empty after a reset, and the
     // push counters give merges of one link tag distinct stamps, as the grant
     // proof assumes. The held-head check runs in the simulator only, because
-    // Verilator reports it failing in most runs on heads that the simulator
+    // it fails in most runs of the second simulator on heads that the first
     // sees held, and the cause is not yet known (see the known issues).
 `ifndef VERILATOR
     head_t head_here;
