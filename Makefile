@@ -6,8 +6,8 @@ SHELL := /bin/bash
 MAKEFLAGS += --no-print-directory
 
 # Blocks. Every check below runs once for each block, and BLOCK names one
-# block to run alone. The decoder joins coverage, the proofs and the mutant
-# runs once its own tests pass.
+# block to run alone. The decoder is not yet among the blocks of coverage,
+# whose cover points it does not all reach, or of the proofs.
 BLOCKS := ctl dec
 # The system test joins the two blocks and has tests of its own only
 TEST_BLOCKS := ctl dec sys
