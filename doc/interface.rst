@@ -800,7 +800,9 @@ Each beat is one record.
      - frame X flip
    * - 11
      - frame Z flip
-   * - 15:12
+   * - 12
+     - not decoded
+   * - 15:13
      - ignored
    * - 23:16
      - session number
@@ -821,6 +823,10 @@ in ``CNT_DECODER_ERR`` when its session number differs from the running one,
 when its ID has no commit entry, or when a final record was already received
 for that entry.
 
+The decoder sets the not-decoded bit in a record of an operation whose
+correction it did not compute. An accepted record with that bit set, final or
+not, makes its operation unreliable.
+
 Commit
 ======
 
@@ -835,6 +841,24 @@ operations that become ready in the same cycle is free.
 
 When the parity and active rounds are already closed, the commit takes place
 at the edge after the one that accepts the final record.
+
+An operation whose final record does not come commits by the record timeout,
+so that no behavior of the decoder can keep its commit entry for good. Let
+round ``q`` be the last active round of the operation, which closes in round
+``q+1``. If its final record has not been accepted before phase 0 of round
+``q+1+T``, where ``T`` is ``RECORD_TIMEOUT`` at that phase 0, the operation
+times out. It commits in round ``q+1+T`` as if its final record had been
+accepted then, with the unreliable flag set: the outcome is the raw parity XOR
+every time-like flip accepted for it, and the frame flips accepted for it are
+applied. Operations that time out at the same phase 0 commit one per cycle, in
+an order that is free, and all by phase 32 of that round. A timeout raises the
+decoder cause and counts in ``CNT_RECORD_TIMEOUT``. A final record accepted in
+the phase-0 cycle of the timeout or later, before the commit, either completes
+the operation as usual or is dropped as a record with no commit entry, and
+which is free. A record that comes after the commit is dropped as one with no
+commit entry, unless the ID has been pushed again, in which case it is taken
+for the new operation. You should therefore set ``RECORD_TIMEOUT`` above the
+decoder's longest record latency.
 
 The edge at which an operation commits is its commit edge. The outcome table
 and the outcome log take the commit at that edge, so an APB access in the
@@ -1183,6 +1207,16 @@ complete with ``pslverr`` high and change nothing.
      - 0
      - link errors, every event that raises the link cause, up to four in a
        cycle (see `Neighbor links`_)
+   * - 0x068
+     - ``CNT_RECORD_TIMEOUT``
+     - RW
+     - 0
+     - operations committed by the record timeout
+   * - 0x06C
+     - ``RECORD_TIMEOUT``
+     - RW
+     - 256
+     - 11:0 rounds, 1 to 4,095, else ``pslverr``
    * - 0x080 + 8p
      - ``PATCH_RANGE[p]``
      - RW, shadowed
@@ -1236,7 +1270,7 @@ Interrupts
      - a commit while the log holds 32 entries
    * - 4
      - decoder
-     - a dropped correction record
+     - a dropped correction record, a record timeout
    * - 5
      - link
      - a malformed or unexpected link beat, a report timeout, a HELLO that

@@ -265,7 +265,9 @@ Each record is one beat in the controller's correction-record format.
      - time-like flip
    * - 11:10
      - frame flips, always 0
-   * - 15:12
+   * - 12
+     - not decoded
+   * - 15:13
      - zero
    * - 23:16
      - session number of the event frame that listed the operation
@@ -275,6 +277,11 @@ Each record is one beat in the controller's correction-record format.
 The decoder sends exactly one record for every operation listed in the header
 of a stored layer, when that layer is committed. Records leave in layer order
 and, within a layer, in context order.
+
+The not-decoded bit is set in the record of an operation whose correction was
+not computed: one whose operation table seam is 0, one whose layer recorded no
+active bank, and every operation of a window over capacity. Its time-like flip
+is then 0.
 
 Frame beats
 -----------
