@@ -171,7 +171,8 @@ access completes with no wait state.
 An APB access whose setup phase falls while ``rst_n`` is low is held by
 ``pready`` and is not performed. It completes in the first cycle in which
 ``pready`` is high, with ``pslverr`` high and read data 0, and a write changes
-nothing.
+nothing. An access whose access phase falls while ``rst_n`` is low is handled
+the same way.
 
 A reset clears all control state of the instance: the cadence stops, the
 instruction queue, commit entries, conditionals, outcome table, outcome log,
@@ -199,7 +200,9 @@ A ``CTRL`` write that sets ``RUN`` also applies the ``SYNC_EN`` and
 
 The first round is numbered ``START_ROUND``. Once running, the round number
 increments at every phase 0 and wraps from 65,535 to 0. The cadence stops only
-at reset. A write of 1 to ``CTRL.RUN`` while running has no effect.
+at reset. A write of 1 to ``CTRL.RUN`` while running has no effect on the cadence.
+``SYNC_EN`` and ``SESSION`` are stored, and the running session number stays
+the one taken at the start.
 
 While running, ``round_sync`` is expected high in phase 63 only. A pulse in any
 other phase raises the sync-error cause and is counted, and it never moves the
@@ -268,7 +271,8 @@ round ``r+1`` is decided at phase 0 of round ``r``.
      - idle
      - yes
    * - Merge (ZZ or XX)
-     - ``d`` rounds, where ``d`` is the larger distance of the two patches
+     - ``d`` rounds, where ``d`` is the larger distance of the two patches at
+       its grant
      - merge ZZ or merge XX
      - yes
    * - Merged
@@ -284,7 +288,7 @@ round ``r+1`` is decided at phase 0 of round ``r``.
      - measure Z or measure X
      - no
    * - Rotate
-     - ``d``, the patch's distance
+     - ``d``, the patch's distance at its grant
      - rotate
      - yes
    * - Wait (idle instruction)
@@ -489,7 +493,9 @@ split sets nothing. The outcome and unreliable bits keep their last values until
 the commit. A commit clears in flight. The ID can then be used again. A push and
 a commit of the same ID in the same cycle see the ID still in flight, so the
 push is refused. A conditional pushed in the cycle in which one of its IDs
-commits sees the commit.
+commits sees the commit. A conditional counts as started when it arms. It
+stops counting as pending at the edge of its issue transfer or, if it is Pauli
+or not taken, at most two edges after it is both armed and decided.
 
 Decisions
 ---------
@@ -535,7 +541,8 @@ A partner's merge that heads its patch queue, whose patch is enabled, not held
 and free for round ``r+1``, whose context is free and not reserved, and whose
 link tag holds no pairing on this instance, reserves its context at phase 0 of
 round ``r`` and leaves the queue. It sends READY with the distance of its patch,
-and again at every phase 0 until GO is decoded. Its patch stays idle meanwhile.
+and again at every phase 0 until GO is decoded, each time with the patch's
+distance then. Its patch stays idle meanwhile.
 At the first phase 0 after GO the merge is decided for the next round. After
 SPLIT-GO the split is decided at the next phase 0, and the partner's split
 instruction leaves the queue then if it heads it. A partner uses no commit
@@ -663,9 +670,9 @@ entry is valid and names a context active in that round.
 
 The frame should be fully accepted by the end of phase 47, 16 cycles before its
 round starts. If it is not, it still completes, and the late-round cause is
-raised and counted in ``CNT_MASK_LATE``. If the frame of round ``r+1`` is still
-not complete at phase 1 of round ``r+1``, the frame of round ``r+2`` is
-skipped, and the late-round cause is raised and counted again. The decisions
+raised and counted in ``CNT_MASK_LATE``. If the last beat of the frame of
+round ``r+1`` is not accepted by the end of phase 0 of round ``r+1``, the frame
+of round ``r+2`` is skipped, and the late-round cause is raised and counted again. The decisions
 go on. A skipped round is treated as lost (see `Event stream`_). While a frame
 stays incomplete, every later boundary skips one more frame.
 
@@ -705,8 +712,10 @@ phase ``p`` of round ``r`` with tag ``t`` is handled as follows.
    * - ``t`` is round ``r-1`` and ``p >= D``, or ``t`` is round ``r-2`` and
        ``p < D``
      - Late. Dropped, counted in ``CNT_BEAT_LATE``, raises late round.
-   * - any other tag, or the cadence is stopped, or round ``r-1`` is lost
+   * - any other tag, or the cadence is stopped, or the beat's round is lost
      - Dropped, counted in ``CNT_BEAT_TAG``.
+
+A beat of a round before ``START_ROUND`` has a wrong tag.
 
 Lanes never stall, and four beats can be written in one cycle. Readout of a
 round may arrive in any order.
@@ -840,7 +849,9 @@ frees the commit entry. At most one operation commits per cycle. The order of
 operations that become ready in the same cycle is free.
 
 When the parity and active rounds are already closed, the commit takes place
-at the edge after the one that accepts the final record.
+at the edge after the one that accepts the final record. When the final record
+is in before the last round closes, the commit takes place at the first or
+second edge after that close.
 
 An operation whose final record does not come commits by the record timeout,
 so that no behavior of the decoder can keep its commit entry for good. Let
@@ -894,6 +905,10 @@ conditional). Its Pauli ``P`` is applied to the frame as
 updates of one cycle are applied together, and a rotation or S of the same
 cycle acts after them.
 
+``FRAME`` and ``XFORM`` show a commit's update from the second cycle after its
+commit edge, and that of a Pauli conditional that the commit decides one cycle
+later.
+
 Feed-forward
 ============
 
@@ -935,7 +950,8 @@ cycles later than given above.
 
 An armed, decided, taken non-Pauli conditional waits for the issue port. The
 port sends one beat per cycle, always the oldest waiting conditional by push
-order.
+order. A beat stays unchanged until it is taken, so a conditional that becomes
+due while it waits goes after it.
 
 .. list-table:: Issue beat
    :header-rows: 1
@@ -1241,14 +1257,16 @@ complete with ``pslverr`` high and change nothing.
        ``4i+3:4i`` as 1:0 context, 2 valid, 3 zero
 
 Counters are 16 bits, saturate at 65,535, and are cleared by any write. An
-event in the cycle of the write is still counted.
+event in the cycle of the write is still counted, and one in the two cycles
+before it may be.
 
 Interrupts
 ----------
 
 ``IRQ_STATUS`` bits are set by the causes below and cleared by writing 1.
 ``irq`` is high while any bit set in ``IRQ_STATUS`` is also set in
-``IRQ_ENABLE``. A cause that fires in the cycle of its clear stays set.
+``IRQ_ENABLE``. A cause that fires in the cycle of its clear stays set, and
+one that fires in the two cycles before it may.
 
 .. list-table::
    :header-rows: 1
@@ -1296,10 +1314,11 @@ Boundary map
 
 The map has a shadow bank, written through ``MAP``, and an active bank, used
 for the mask and the parities. A write of 1 to ``MAP_CTRL.SWAP`` requests that
-the shadow be copied to the active bank. While the cadence is stopped the copy
+the shadow be copied to the active bank. A write of 1 to ``SWAP`` while a swap
+is pending changes nothing. While the cadence is stopped the copy
 is made within 8 cycles. While it runs, the copy is made at a phase 0 at which
-no mask frame is being sent and no open context is referenced by a changed
-entry, in either bank. An entry is changed when its shadow and active values
+no mask frame is being sent and no open or reserved context is referenced by
+a changed entry, in either bank. An entry is changed when its shadow and active values
 differ. A request that meets such a conflict stays pending, raises the
 map-conflict cause and counts once, and is retried at every later phase 0. A
 copy made at phase 0 of round ``r`` is used by the decisions of that phase and

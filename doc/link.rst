@@ -177,8 +177,8 @@ The owner grants a cross-instance merge at phase 0 when all of these hold:
 * A commit entry is free, counted with the other grants of the same step.
 
 A held partner repeats READY at every phase 0 until GO arrives. A repeated
-READY is harmless: while the READY of a merge is latched another copy changes
-nothing, and once GO has toggled the epoch the copies are dropped.
+READY is harmless: while the READY of a merge is latched another copy only
+updates the latched distance, and once GO has toggled the epoch the copies are dropped.
 
 State of each side
 ------------------
@@ -319,7 +319,8 @@ following:
   out, and nothing is reserved.
 * It cancels every pairing on the link whose merge has not started (queued,
   held, GO sent or decoded), and marks every queued cross-instance
-  instruction on that link. A marked instruction retires when it reaches the
+  instruction on that link except the owner's split of a merge that it
+  breaks, which becomes that merge's split. A marked instruction retires when it reaches the
   head of its queues. An owner's retired merge and split commit their IDs
   with the unreliable flag and outcome 0, and free any reservation. The
   retires of a link commit in any order, each within 24 cycles after its
@@ -349,8 +350,9 @@ surviving instance that completes earlier can be cancelled by the HELLO.
 Link errors
 ===========
 
-Each beat below is dropped, raises the link cause and counts in
-``CNT_LINK_ERR``. The models show that none of them occurs between two correct
+Each beat below raises the link cause and counts in ``CNT_LINK_ERR``. An
+unexpected field of a report beat is dropped and the beat counts once; its
+other fields are used. Any other beat below is dropped. The models show that none of them occurs between two correct
 instances, so each points to a fault in the neighbor or the wiring.
 
 .. list-table::
@@ -378,8 +380,8 @@ cycle:
 
 * A report beat counts once, however many of its fields are unexpected.
 * A HELLO counts once, however many pairings it cancels or breaks.
-* Each report timeout counts once, also when several rounds or tags time out
-  in the same cycle.
+* Each round that times out adds 1, also when several rounds or tags time
+  out in the same cycle.
 
 Model checking
 ==============

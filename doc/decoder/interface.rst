@@ -513,13 +513,14 @@ Sliding window
 A window decodes layers ``t`` to ``top = t + W - 1``. The first window after
 reset or a flush starts at the first layer stored after it, and every later
 window starts ``C`` layers after the one before it, with the ``C`` that the
-window before it used. A window starts once layer ``top`` is stored. Corrections on edges whose lower end is in layers ``t`` to
+window before it used. A window starts when the window before it has been
+decoded and layer ``top``, for the ``C`` and ``B`` in ``CTRL`` then, is
+stored. Corrections on edges whose lower end is in layers ``t`` to
 ``t + C - 1`` are committed (the lower end of a time edge is its lower layer,
 and a spatial or boundary edge of vertex ``(s, r)`` lies in layer ``r``). A
 committed time edge from layer ``t + C - 1`` up to a detector ``(s, t + C)``
 flips the defect value of that detector for the next window (a carried
-defect). Nothing else of the window is kept. ``C`` and ``B`` are read from
-``CTRL`` when a window starts.
+defect). Nothing else of the window is kept.
 
 A flush decodes what is stored with an open top: the stored layers from ``t``
 on are decoded in windows as usual while at least ``W`` remain, and the rest
@@ -578,7 +579,9 @@ An event frame whose round is not the previous stored round plus 1 (modulo
 flush of what is stored before it is stored itself. It is counted in
 ``CNT_FLUSH`` and raises the flush cause. The first frame after reset starts
 window 0 without a flush. Writing ``CTRL.FLUSH`` starts a flush of what is
-stored, counts nothing and raises no cause.
+stored, counts nothing and raises no cause. The flush takes in the frame that
+is being received when the write completes, and it starts once the windows
+before it are decoded.
 
 Latency
 -------
