@@ -312,6 +312,23 @@ module lsc_parity_checker
   a_timeout_floor :
   assert property (@(posedge clk) disable iff (!rst_n) link_timeout >= 8'(LinkTimeoutMin));
 
+  // Keep the window as the unit saw it in the cycle before. Its outputs are
+  // registered, so they show a decision of that cycle, and a drain in phase 63
+  // reports in phase 0 after the open round has moved on.
+  round_t    view_round;
+  ctx_plan_t view_plan  [NumCtx];
+  ctx_plan_t view_next  [NumCtx];
+  logic      view_local [NumCtx];
+  word_vec_t view_words [NumCtx];
+
+  always_ff @(posedge clk) begin
+    view_round <= open_round;
+    view_plan  <= open_plan;
+    view_next  <= next_plan;
+    view_local <= local_ctx;
+    view_words <= ctx_words;
+  end
+
   // Track written words and seam beats of the window
   word_vec_t beat_words;
   logic      seam_beat  [NumCtx];
@@ -369,7 +386,7 @@ module lsc_parity_checker
       latency_count <= 0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (par_valid[c] && !par_erased[c] && seam_seen[c] && local_ctx[c]) begin
+        if (par_valid[c] && !par_erased[c] && seam_seen[c] && view_local[c]) begin
           latency_count <= latency_count + 1;
           if (cycle - seam_cycle[c] + 1 > worst_latency) begin
             worst_latency <= cycle - seam_cycle[c] + 1;
@@ -384,62 +401,62 @@ module lsc_parity_checker
     // Parity latency
     a_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
-        par_valid[c] && !par_erased[c] && seam_seen[c] && local_ctx[c]
+        par_valid[c] && !par_erased[c] && seam_seen[c] && view_local[c]
         |-> cycle - seam_cycle[c] + 1 <= LatencyMax);
 
     // Parity reports
     a_par_planned :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        par_valid[c] |-> open_plan[c].active && open_plan[c].entry_valid
-        && open_plan[c].parity_round && (par_entry[c] == open_plan[c].entry));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        par_valid[c] |-> view_plan[c].active && view_plan[c].entry_valid
+        && view_plan[c].parity_round && (par_entry[c] == view_plan[c].entry));
 
     a_par_round :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] && par_valid[c] |-> par_round[c] == open_round);
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] && par_valid[c] |-> par_round[c] == view_round);
 
     a_par_once :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] && par_valid[c] |-> !par_done[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] && par_valid[c] |-> !par_done[c]);
 
     a_par_complete :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        par_valid[c] && !par_erased[c] |-> (ctx_words[c] & ~seen) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        par_valid[c] && !par_erased[c] |-> (view_words[c] & ~seen) == '0);
 
     a_par_erased :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        par_valid[c] && par_erased[c] |-> drain_q && ((ctx_words[c] & (erase_q | ~seen)) != '0));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        par_valid[c] && par_erased[c] |-> drain_q && ((view_words[c] & (erase_q | ~seen)) != '0));
 
     a_par_by_drain :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        drain_q && open_plan[c].active && open_plan[c].entry_valid && open_plan[c].parity_round
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        drain_q && view_plan[c].active && view_plan[c].entry_valid && view_plan[c].parity_round
         |-> par_done[c] || par_valid[c]);
 
     // Erasure and end reports at the drain
     a_era_at_drain :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        era_valid[c] |-> drain_q && open_plan[c].active && open_plan[c].entry_valid
-        && (era_entry[c] == open_plan[c].entry));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        era_valid[c] |-> drain_q && view_plan[c].active && view_plan[c].entry_valid
+        && (era_entry[c] == view_plan[c].entry));
 
     a_era_when_erased :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        drain_q && open_plan[c].active && open_plan[c].entry_valid
-        |-> era_valid[c] == ((ctx_words[c] & (erase_q | ~seen)) != '0));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        drain_q && view_plan[c].active && view_plan[c].entry_valid
+        |-> era_valid[c] == ((view_words[c] & (erase_q | ~seen)) != '0));
 
     a_end_at_drain :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        end_valid[c] |-> drain_q && open_plan[c].active && open_plan[c].entry_valid
-        && open_plan[c].last_round && (end_entry[c] == open_plan[c].entry));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        end_valid[c] |-> drain_q && view_plan[c].active && view_plan[c].entry_valid
+        && view_plan[c].last_round && (end_entry[c] == view_plan[c].entry));
 
     a_end_when_last :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        drain_q && open_plan[c].active && open_plan[c].entry_valid && open_plan[c].last_round
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        drain_q && view_plan[c].active && view_plan[c].entry_valid && view_plan[c].last_round
         |-> end_valid[c]);
 
     // Context release
     a_done_when_inactive :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        drain_q |-> ctx_done[c] == (open_plan[c].active && !next_plan[c].active));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        drain_q |-> ctx_done[c] == (view_plan[c].active && !view_next[c].active));
 
     a_done_at_drain :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] && ctx_done[c] |-> drain_q);
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] && ctx_done[c] |-> drain_q);
 
     // Quiet after reset
     a_quiet_after_reset :
