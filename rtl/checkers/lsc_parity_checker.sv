@@ -159,7 +159,9 @@ module lsc_parity_checker
           x_owner[c] <= plan_xlink[c].role == RoleOwner;
           x_west[c] <= plan_xlink[c].link_west;
           x_tag[c] <= plan_xlink[c].tag;
-          x_broken[c] <= 1'b0;
+          // A HELLO beside the first plan comes after the capture of merge
+          // round 1, so it breaks the pairing
+          x_broken[c] <= hello[plan_xlink[c].link_west];
           p_opened[c] <= 0;
           p_sent[c] <= 0;
           p_split_sent[c] <= 1'b0;
