@@ -242,9 +242,12 @@ or that arrive after the pairing ended with the last epoch, are dropped.
 
 A report dropped for its epoch, for a round that has not begun, or for a
 ``split`` or ``partial`` bit that does not match the round is not counted. The
-owner settles the rounds of a pairing in order. If ``DEADLINE`` or
-``LINK_TIMEOUT`` is lowered while rounds wait, a round whose timeout would
-come before that of an older round settles at the older round's timeout. Once
+owner settles the rounds of a pairing in order, at most one a cycle. A round
+times out ``T`` cycles after its own read-out closes, with the ``T`` in force
+at that close. If ``DEADLINE`` or ``LINK_TIMEOUT`` is lowered while rounds
+wait, a round can time out before an older round or in the same cycle. It
+then settles in the cycle after the round before it, so such rounds settle
+one per cycle from the older round's timeout. Once
 a HELLO has broken a pairing, the owner settles each round without a report
 as erased at phase ``D+3`` of its own read-out of that round, without waiting
 for the timeout.

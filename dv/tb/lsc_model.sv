@@ -108,6 +108,7 @@ package lsc_model_pkg;
     int reports_taken;
     bit settled[17];
     bit broken;
+    longint settle_cycle;
   } pairing_t;
 
   typedef struct {
@@ -250,6 +251,7 @@ package lsc_model_pkg;
     bit lost;
     bit skipped;
     int mask_ready_cycles;
+    longint timeout_cycle;
   } round_t;
 
   typedef struct {
@@ -768,6 +770,7 @@ package lsc_model_pkg;
       pairing.reports_taken = 0;
       foreach (pairing.settled[i]) pairing.settled[i] = 1'b0;
       pairing.broken = 1'b0;
+      pairing.settle_cycle = Never;
       return pairing;
     endfunction
 
@@ -1245,6 +1248,7 @@ package lsc_model_pkg;
       int id;
       id = k < pairings[l][t].length ? pairings[l][t].merge_id : pairings[l][t].split_id;
       pairings[l][t].settled[k] = 1'b1;
+      pairings[l][t].settle_cycle = cycle;
       if (!ops.exists(id)) begin
         report($sformatf("round %0d of tag %0d settles for ID %0d, which has no entry", k, t, id));
         return;
@@ -1269,8 +1273,9 @@ package lsc_model_pkg;
       end
     endfunction
 
-    // Rounds settle in order, so a round waits for the timeout of an older
-    // one. A broken pairing settles each round at its own close.
+    // Rounds settle in order and one a cycle, so a round waits for the
+    // timeout of an older one. Each round times out with the LINK_TIMEOUT of
+    // its own close. A broken pairing settles each round at its own close.
     function void settle_timeouts();
       if (!running) return;
       for (int l = 0; l < NumLinks; l++)
@@ -1284,9 +1289,10 @@ package lsc_model_pkg;
           m = k < pairings[l][t].length ? pairings[l][t].first + k : pairings[l][t].split_round;
           if (m == Never) break;
           broken = pairings[l][t].broken;
-          due = close_cycle_of(m) + (broken ? 0 : link_timeout_active);
-          if (cycle < due) break;
+          due = broken ? close_cycle_of(m) : rounds.exists(m) ? rounds[m].timeout_cycle : Never;
+          if (cycle < due || pairings[l][t].settle_cycle == cycle) break;
           owner_settle(l, t, k, 1'b0, 1'b0, 1'b1, !broken);
+          break;
         end
       end
     endfunction
@@ -1927,6 +1933,7 @@ package lsc_model_pkg;
       r.lost = 1'b0;
       r.skipped = 1'b0;
       r.mask_ready_cycles = 0;
+      r.timeout_cycle = Never;
       return r;
     endfunction
 
@@ -3217,6 +3224,7 @@ package lsc_model_pkg;
         for (int c = 0; c < NumContexts; c++) r.parity_id[c] = -1;
       end else r.erased = r.lost ? r.expected : (r.expected & ~r.written);
       rounds[m].erased = r.erased;
+      rounds[m].timeout_cycle = cycle + link_timeout_active;
       if (r.erased != 0)
         trace($sformatf(
               "round %0d closes with erased words %016h%s",

@@ -201,14 +201,16 @@ module lsc_parity_checker
           if (end_valid[c] && x_owner[c]) begin
             o_ends[c] <= o_ends[c] + 1;
           end
-          // A round never times out before an older one, so its due cycle is
-          // at least that of the round before it.
+          // Rounds settle in order and one per cycle, so a round whose own
+          // timeout is not later than that of the round before it is due
+          // the cycle after that round.
           if (erase_valid && owner_round[c] && (o_opened[c] > 0) && (o_opened[c] <= MaxRounds))
           begin
             o_due_valid[c][o_opened[c]-1] <= 1'b1;
             o_due[c][o_opened[c]-1] <= cycle + 32'(link_timeout);
-            if ((o_opened[c] > 1) && (o_due[c][o_opened[c]-2] > cycle + 32'(link_timeout))) begin
-              o_due[c][o_opened[c]-1] <= o_due[c][o_opened[c]-2];
+            if ((o_opened[c] > 1) && o_due_valid[c][o_opened[c]-2]
+                && (o_due[c][o_opened[c]-2] >= cycle + 32'(link_timeout))) begin
+              o_due[c][o_opened[c]-1] <= o_due[c][o_opened[c]-2] + 1;
             end
           end
         end
