@@ -54,6 +54,7 @@ package lsc_model_pkg;
 
   localparam longint Never = 64'sh3FFF_FFFF_FFFF_FFFF;
   localparam int EventQueueDepth = 8;
+  localparam int WaitingRoundsMax = 16383;
   localparam int LinkEventsPerCycle = 4;
 
   // A retire commits within this many cycles after it may first commit, in
@@ -452,6 +453,7 @@ package lsc_model_pkg;
     round_t rounds[longint];
     frame_expect_t mask_expect[$];
     frame_expect_t event_expect[$];
+    int rounds_not_counted;
     longint mask_done[longint];
     longint event_done[longint];
     log_entry_t log_q[$];
@@ -526,6 +528,7 @@ package lsc_model_pkg;
       link_timeout = 16;
       link_timeout_active = 16;
       link_timeout_write_cycle = -100;
+      rounds_not_counted = 0;
       for (int p = 0; p < NumPatches; p++) begin
         patch_base_shadow[p] = 0;
         patch_count_shadow[p] = 0;
@@ -3211,6 +3214,8 @@ package lsc_model_pkg;
       logic [NumSlots-1:0] previous;
       logic [63:0] header;
       bit overflow;
+      bit not_counted;
+      int waiting;
       m = round_index - 1;
       if (m < 0) return;
       if (!rounds.exists(m)) rounds[m] = empty_round();
@@ -3218,6 +3223,21 @@ package lsc_model_pkg;
       // A round that finds 8 closed rounds still waiting for the decoder has
       // every word erased and no parity-round bits
       overflow = event_expect.size() >= EventQueueDepth;
+
+      // Count the rounds that wait outside the queue, where a frame whose last
+      // beat is on the stream has left it. A round that finds 16,383 waiting
+      // gets no frame, and the frames of the waiting rounds are numbered on
+      // from the first of them.
+      waiting = event_expect.size() - EventQueueDepth;
+      if (event_expect.size() > 0 && event_expect[0].next == EventBeats - 1) waiting--;
+      if (!overflow || waiting <= 0) rounds_not_counted = 0;
+      not_counted = overflow && waiting >= WaitingRoundsMax;
+      if (not_counted) begin
+        rounds_not_counted++;
+        note($sformatf(
+             "round %0d finds %0d rounds waiting and gets no event frame", round_number(m), waiting
+             ));
+      end
       if (overflow) begin
         note($sformatf("round %0d does not fit in the queue of closed rounds", round_number(m)));
         r.erased = '1;
@@ -3248,10 +3268,11 @@ package lsc_model_pkg;
       end
 
       // Expected event frame
+      if (not_counted) return;
       previous = '0;
       if (rounds.exists(m - 1) && !rounds[m-1].lost) previous = rounds[m-1].data;
       header = '0;
-      header[15:0] = 16'(round_number(m));
+      header[15:0] = 16'(round_number(m) - rounds_not_counted);
       header[16] = r.lost;
       header[17] = |r.erased;
       for (int c = 0; c < NumContexts; c++)

@@ -12,6 +12,7 @@ module lsc_ingest_checker
     input logic                     beat_valid [NumLanes],
     input word_idx_t                beat_word  [NumLanes],
     input logic                     erase_valid,
+    input round_t                   erase_round,
     input logic      [         2:0] dup_drops,
     input logic      [         2:0] tag_drops,
     input logic      [         2:0] late_beats,
@@ -87,6 +88,82 @@ module lsc_ingest_checker
     end
   end
 
+  // Follow the queue of closed rounds from the ports. A round is pushed at its
+  // drain, and a slot frees when the last beat of its frame is loaded, which
+  // shows as a new last beat on the stream a cycle later.
+  localparam int unsigned QueueFrames = 8;
+  localparam int unsigned WaitingRoundsMax = 16_383;
+
+  logic        last_held;
+  logic        last_loaded;
+  int unsigned queued_q;
+  int unsigned queued;
+  logic        queue_full;
+  logic        wait_push;
+  logic        wait_drain;
+  int unsigned waiting;
+  round_t      wait_first;
+  int unsigned wait_counted;
+  int unsigned wait_dropped;
+  logic        gap_valid;
+  round_t      gap_after;
+  round_t      gap_size;
+  round_t      gap_now;
+
+  assign last_loaded = ev_tvalid && ev_tlast && !last_held;
+  assign queued = queued_q - 32'(last_loaded);
+  assign queue_full = queued >= QueueFrames;
+  assign wait_push = erase_valid && (queue_full || waiting != 0);
+  assign wait_drain = !erase_valid && !queue_full && waiting != 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_held    <= 1'b0;
+      queued_q     <= 0;
+      waiting      <= 0;
+      wait_first   <= '0;
+      wait_counted <= 0;
+      wait_dropped <= 0;
+      gap_valid    <= 1'b0;
+      gap_after    <= '0;
+      gap_size     <= '0;
+    end else begin
+      last_held <= ev_tvalid && ev_tlast && !ev_tready;
+      queued_q  <= queued + 32'((erase_valid && !wait_push) || wait_drain);
+
+      // Count rounds that wait outside the queue, and drop those past the limit
+      if (wait_push && waiting == 0) begin
+        waiting      <= 1;
+        wait_first   <= erase_round;
+        wait_counted <= 1;
+        wait_dropped <= 0;
+      end else if (wait_push && waiting == WaitingRoundsMax) begin
+        wait_dropped <= wait_dropped + 1;
+      end else if (wait_push) begin
+        waiting      <= waiting + 1;
+        wait_counted <= wait_counted + 1;
+      end else if (wait_drain) begin
+        waiting <= waiting - 1;
+      end
+
+      // Note the gap that the dropped rounds leave after the last waiting frame
+      if (wait_drain && waiting == 1 && wait_dropped != 0) begin
+        gap_valid <= 1'b1;
+        gap_after <= wait_first + round_t'(wait_counted - 1);
+        gap_size  <= round_t'(wait_dropped);
+      end else if (ev_tvalid && ev_tready && frame_beat == '0 && header_seen
+          && header_round == gap_after) begin
+        gap_valid <= 1'b0;
+      end
+    end
+  end
+
+  assign gap_now = (gap_valid && header_round == gap_after) ? gap_size : '0;
+
+  // Check the follower itself
+  a_queue_followed :
+  assert property (@(posedge clk) disable iff (!rst_n) last_loaded |-> queued_q != 0);
+
   // Reset behaviour of the ports
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> ro_tready == '0 && !ev_tvalid);
@@ -116,7 +193,9 @@ module lsc_ingest_checker
   a_lost_after_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) lost_round |-> $past(boundary));
 
-  // Event frames of 18 beats in round order
+  // Event frames of 18 beats in round order. The frames of waiting rounds
+  // are numbered on from the first of them, so the rounds dropped past the
+  // limit are missing after the last of those frames.
   a_tlast_on_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_tvalid |-> ev_tlast == (frame_beat == FrameBeatW'(EventFrameBeats - 1)));
@@ -124,7 +203,7 @@ module lsc_ingest_checker
   a_frames_in_round_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_tvalid && frame_beat == '0 && header_seen |->
-      ev_tdata[RoundW-1:0] == header_round + 1'b1);
+      ev_tdata[RoundW-1:0] == header_round + 1'b1 + gap_now);
 
   // Stream held under backpressure
   a_event_stable :
@@ -180,6 +259,7 @@ bind lsc_ingest lsc_ingest_checker u_ingest_checker (
     .beat_valid (beats.valid),
     .beat_word  (beats.word),
     .erase_valid(beats.erase_valid),
+    .erase_round(beats.erase_round),
     .dup_drops  (events.dup_drops),
     .tag_drops  (events.tag_drops),
     .late_beats (events.late_beats),
