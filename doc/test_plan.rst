@@ -75,9 +75,15 @@ Features and tests
        through the model
    * - Readout lanes: deadline, duplicates, wrong and late tags
      - ``deadline_edge``, ``readout_beats``, ``regs_irq``
+   * - ``DEADLINE`` of 60, where the parities of a round close in phase 63
+     - ``deadline_60_measure``, ``random_deadline_60``
    * - Event stream, lost rounds, and a decoder stall longer than the queue
        of 8 closed rounds
      - ``lost_round``, ``long_stall``, every test through the model
+   * - A decoder stall of 16,431 rounds from round 65,002, past the 16,383
+       waiting rounds that are counted, with exactly one skip in the round
+       numbers of the event frames
+     - ``event_overflow_limit``
    * - Parity and erasures in every active round
      - ``erasure_late_round``, ``deadline_edge``, ``random_rounds``
    * - Correction records, commit and session numbers
@@ -514,6 +520,18 @@ Further link cases
        and the reference model predicts when. It is a known issue, because
        the interface does not give the end of the active rounds in this case
        and the model and the design take different rounds.
+   * - ``link_hello_after_partner_capture``
+     - dut_a partners a merge of the neighbor model on tag 3, context 3 and
+       patch 1. The neighbor model resets so that dut_a decodes its HELLO in
+       phase 1 of the round whose phase-0 edge captured the first merge
+       frame. Merge round 1 must run, the pairing is broken, and dut_a must
+       send no report after the HELLO and raise the link cause.
+   * - ``link_timeout_lowered``
+     - dut_b owns a merge of length 5 with the neighbor model, which sends
+       no report, at ``DEADLINE`` 40 and ``LINK_TIMEOUT`` 200. Once merge
+       round 1 has closed, ``LINK_TIMEOUT`` is written to 8. Later rounds
+       time out before round 1 and settle one per cycle after it. Both IDs
+       must commit as unreliable with six link errors.
    * - ``link_parity_report_late``
      - The partner's report of the merge's parity round, then of the split
        round, arrives one cycle after the link timeout. The owner must settle
