@@ -229,10 +229,11 @@ never before phase ``D+3`` of its own read-out round, as a local round is:
      - Erased, with no link error from this unit.
 
 ``T`` is the ``LINK_TIMEOUT`` value in force at phase ``D+3``. A report decoded
-in the timeout cycle counts as in time. Rounds of one context settle in order,
-so a round never settles before an older one. This matters only if
-``DEADLINE`` or ``LINK_TIMEOUT`` is lowered while a pairing waits on a late
-partner, in which case the younger round settles at the older round's timeout.
+in the timeout cycle counts as in time. Rounds of one context settle in order
+and at most one a cycle, so a round never settles before an older one. This
+matters only if ``DEADLINE`` or ``LINK_TIMEOUT`` is lowered while a pairing
+waits on a late partner, in which case the younger rounds whose timeouts have
+passed settle one per cycle from the older round's timeout.
 The timeout can fall up to four rounds after the read-out round (``T`` up to
 255), so the unit keeps up to eight unsettled rounds per context and one timer
 per read-out round, apart from the read-out window.
