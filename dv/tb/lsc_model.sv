@@ -54,6 +54,7 @@ package lsc_model_pkg;
 
   localparam longint Never = 64'sh3FFF_FFFF_FFFF_FFFF;
   localparam int EventQueueDepth = 8;
+  localparam int WaitingRoundsMax = 16383;
   localparam int LinkEventsPerCycle = 4;
 
   // A retire commits within this many cycles after it may first commit, in
@@ -108,6 +109,7 @@ package lsc_model_pkg;
     int reports_taken;
     bit settled[17];
     bit broken;
+    longint settle_cycle;
   } pairing_t;
 
   typedef struct {
@@ -250,6 +252,7 @@ package lsc_model_pkg;
     bit lost;
     bit skipped;
     int mask_ready_cycles;
+    longint timeout_cycle;
   } round_t;
 
   typedef struct {
@@ -450,6 +453,7 @@ package lsc_model_pkg;
     round_t rounds[longint];
     frame_expect_t mask_expect[$];
     frame_expect_t event_expect[$];
+    int rounds_not_counted;
     longint mask_done[longint];
     longint event_done[longint];
     log_entry_t log_q[$];
@@ -524,6 +528,7 @@ package lsc_model_pkg;
       link_timeout = 16;
       link_timeout_active = 16;
       link_timeout_write_cycle = -100;
+      rounds_not_counted = 0;
       for (int p = 0; p < NumPatches; p++) begin
         patch_base_shadow[p] = 0;
         patch_count_shadow[p] = 0;
@@ -768,6 +773,7 @@ package lsc_model_pkg;
       pairing.reports_taken = 0;
       foreach (pairing.settled[i]) pairing.settled[i] = 1'b0;
       pairing.broken = 1'b0;
+      pairing.settle_cycle = Never;
       return pairing;
     endfunction
 
@@ -1245,6 +1251,7 @@ package lsc_model_pkg;
       int id;
       id = k < pairings[l][t].length ? pairings[l][t].merge_id : pairings[l][t].split_id;
       pairings[l][t].settled[k] = 1'b1;
+      pairings[l][t].settle_cycle = cycle;
       if (!ops.exists(id)) begin
         report($sformatf("round %0d of tag %0d settles for ID %0d, which has no entry", k, t, id));
         return;
@@ -1269,8 +1276,9 @@ package lsc_model_pkg;
       end
     endfunction
 
-    // Rounds settle in order, so a round waits for the timeout of an older
-    // one. A broken pairing settles each round at its own close.
+    // Rounds settle in order and one a cycle, so a round waits for the
+    // timeout of an older one. Each round times out with the LINK_TIMEOUT of
+    // its own close. A broken pairing settles each round at its own close.
     function void settle_timeouts();
       if (!running) return;
       for (int l = 0; l < NumLinks; l++)
@@ -1284,9 +1292,10 @@ package lsc_model_pkg;
           m = k < pairings[l][t].length ? pairings[l][t].first + k : pairings[l][t].split_round;
           if (m == Never) break;
           broken = pairings[l][t].broken;
-          due = close_cycle_of(m) + (broken ? 0 : link_timeout_active);
-          if (cycle < due) break;
+          due = broken ? close_cycle_of(m) : rounds.exists(m) ? rounds[m].timeout_cycle : Never;
+          if (cycle < due || pairings[l][t].settle_cycle == cycle) break;
           owner_settle(l, t, k, 1'b0, 1'b0, 1'b1, !broken);
+          break;
         end
       end
     endfunction
@@ -1927,6 +1936,7 @@ package lsc_model_pkg;
       r.lost = 1'b0;
       r.skipped = 1'b0;
       r.mask_ready_cycles = 0;
+      r.timeout_cycle = Never;
       return r;
     endfunction
 
@@ -3204,6 +3214,8 @@ package lsc_model_pkg;
       logic [NumSlots-1:0] previous;
       logic [63:0] header;
       bit overflow;
+      bit not_counted;
+      int waiting;
       m = round_index - 1;
       if (m < 0) return;
       if (!rounds.exists(m)) rounds[m] = empty_round();
@@ -3211,12 +3223,28 @@ package lsc_model_pkg;
       // A round that finds 8 closed rounds still waiting for the decoder has
       // every word erased and no parity-round bits
       overflow = event_expect.size() >= EventQueueDepth;
+
+      // Count the rounds that wait outside the queue, where a frame whose last
+      // beat is on the stream has left it. A round that finds 16,383 waiting
+      // gets no frame, and the frames of the waiting rounds are numbered on
+      // from the first of them.
+      waiting = event_expect.size() - EventQueueDepth;
+      if (event_expect.size() > 0 && event_expect[0].next == EventBeats - 1) waiting--;
+      if (!overflow || waiting <= 0) rounds_not_counted = 0;
+      not_counted = overflow && waiting >= WaitingRoundsMax;
+      if (not_counted) begin
+        rounds_not_counted++;
+        note($sformatf(
+             "round %0d finds %0d rounds waiting and gets no event frame", round_number(m), waiting
+             ));
+      end
       if (overflow) begin
         note($sformatf("round %0d does not fit in the queue of closed rounds", round_number(m)));
         r.erased = '1;
         for (int c = 0; c < NumContexts; c++) r.parity_id[c] = -1;
       end else r.erased = r.lost ? r.expected : (r.expected & ~r.written);
       rounds[m].erased = r.erased;
+      rounds[m].timeout_cycle = cycle + link_timeout_active;
       if (r.erased != 0)
         trace($sformatf(
               "round %0d closes with erased words %016h%s",
@@ -3240,10 +3268,11 @@ package lsc_model_pkg;
       end
 
       // Expected event frame
+      if (not_counted) return;
       previous = '0;
       if (rounds.exists(m - 1) && !rounds[m-1].lost) previous = rounds[m-1].data;
       header = '0;
-      header[15:0] = 16'(round_number(m));
+      header[15:0] = 16'(round_number(m) - rounds_not_counted);
       header[16] = r.lost;
       header[17] = |r.erased;
       for (int c = 0; c < NumContexts; c++)

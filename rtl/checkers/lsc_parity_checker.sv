@@ -159,7 +159,9 @@ module lsc_parity_checker
           x_owner[c] <= plan_xlink[c].role == RoleOwner;
           x_west[c] <= plan_xlink[c].link_west;
           x_tag[c] <= plan_xlink[c].tag;
-          x_broken[c] <= 1'b0;
+          // A HELLO beside the first plan comes after the capture of merge
+          // round 1, so it breaks the pairing
+          x_broken[c] <= hello[plan_xlink[c].link_west];
           p_opened[c] <= 0;
           p_sent[c] <= 0;
           p_split_sent[c] <= 1'b0;
@@ -199,14 +201,16 @@ module lsc_parity_checker
           if (end_valid[c] && x_owner[c]) begin
             o_ends[c] <= o_ends[c] + 1;
           end
-          // A round never times out before an older one, so its due cycle is
-          // at least that of the round before it.
+          // Rounds settle in order and one per cycle, so a round whose own
+          // timeout is not later than that of the round before it is due
+          // the cycle after that round.
           if (erase_valid && owner_round[c] && (o_opened[c] > 0) && (o_opened[c] <= MaxRounds))
           begin
             o_due_valid[c][o_opened[c]-1] <= 1'b1;
             o_due[c][o_opened[c]-1] <= cycle + 32'(link_timeout);
-            if ((o_opened[c] > 1) && (o_due[c][o_opened[c]-2] > cycle + 32'(link_timeout))) begin
-              o_due[c][o_opened[c]-1] <= o_due[c][o_opened[c]-2];
+            if ((o_opened[c] > 1) && o_due_valid[c][o_opened[c]-2]
+                && (o_due[c][o_opened[c]-2] >= cycle + 32'(link_timeout))) begin
+              o_due[c][o_opened[c]-1] <= o_due[c][o_opened[c]-2] + 1;
             end
           end
         end
@@ -312,6 +316,23 @@ module lsc_parity_checker
   a_timeout_floor :
   assert property (@(posedge clk) disable iff (!rst_n) link_timeout >= 8'(LinkTimeoutMin));
 
+  // Keep the window as the unit saw it in the cycle before. Its outputs are
+  // registered, so they show a decision of that cycle, and a drain in phase 63
+  // reports in phase 0 after the open round has moved on.
+  round_t    view_round;
+  ctx_plan_t view_plan  [NumCtx];
+  ctx_plan_t view_next  [NumCtx];
+  logic      view_local [NumCtx];
+  word_vec_t view_words [NumCtx];
+
+  always_ff @(posedge clk) begin
+    view_round <= open_round;
+    view_plan  <= open_plan;
+    view_next  <= next_plan;
+    view_local <= local_ctx;
+    view_words <= ctx_words;
+  end
+
   // Track written words and seam beats of the window
   word_vec_t beat_words;
   logic      seam_beat  [NumCtx];
@@ -369,7 +390,7 @@ module lsc_parity_checker
       latency_count <= 0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (par_valid[c] && !par_erased[c] && seam_seen[c] && local_ctx[c]) begin
+        if (par_valid[c] && !par_erased[c] && seam_seen[c] && view_local[c]) begin
           latency_count <= latency_count + 1;
           if (cycle - seam_cycle[c] + 1 > worst_latency) begin
             worst_latency <= cycle - seam_cycle[c] + 1;
@@ -384,62 +405,62 @@ module lsc_parity_checker
     // Parity latency
     a_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
-        par_valid[c] && !par_erased[c] && seam_seen[c] && local_ctx[c]
+        par_valid[c] && !par_erased[c] && seam_seen[c] && view_local[c]
         |-> cycle - seam_cycle[c] + 1 <= LatencyMax);
 
     // Parity reports
     a_par_planned :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        par_valid[c] |-> open_plan[c].active && open_plan[c].entry_valid
-        && open_plan[c].parity_round && (par_entry[c] == open_plan[c].entry));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        par_valid[c] |-> view_plan[c].active && view_plan[c].entry_valid
+        && view_plan[c].parity_round && (par_entry[c] == view_plan[c].entry));
 
     a_par_round :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] && par_valid[c] |-> par_round[c] == open_round);
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] && par_valid[c] |-> par_round[c] == view_round);
 
     a_par_once :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] && par_valid[c] |-> !par_done[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] && par_valid[c] |-> !par_done[c]);
 
     a_par_complete :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        par_valid[c] && !par_erased[c] |-> (ctx_words[c] & ~seen) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        par_valid[c] && !par_erased[c] |-> (view_words[c] & ~seen) == '0);
 
     a_par_erased :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        par_valid[c] && par_erased[c] |-> drain_q && ((ctx_words[c] & (erase_q | ~seen)) != '0));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        par_valid[c] && par_erased[c] |-> drain_q && ((view_words[c] & (erase_q | ~seen)) != '0));
 
     a_par_by_drain :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        drain_q && open_plan[c].active && open_plan[c].entry_valid && open_plan[c].parity_round
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        drain_q && view_plan[c].active && view_plan[c].entry_valid && view_plan[c].parity_round
         |-> par_done[c] || par_valid[c]);
 
     // Erasure and end reports at the drain
     a_era_at_drain :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        era_valid[c] |-> drain_q && open_plan[c].active && open_plan[c].entry_valid
-        && (era_entry[c] == open_plan[c].entry));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        era_valid[c] |-> drain_q && view_plan[c].active && view_plan[c].entry_valid
+        && (era_entry[c] == view_plan[c].entry));
 
     a_era_when_erased :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        drain_q && open_plan[c].active && open_plan[c].entry_valid
-        |-> era_valid[c] == ((ctx_words[c] & (erase_q | ~seen)) != '0));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        drain_q && view_plan[c].active && view_plan[c].entry_valid
+        |-> era_valid[c] == ((view_words[c] & (erase_q | ~seen)) != '0));
 
     a_end_at_drain :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        end_valid[c] |-> drain_q && open_plan[c].active && open_plan[c].entry_valid
-        && open_plan[c].last_round && (end_entry[c] == open_plan[c].entry));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        end_valid[c] |-> drain_q && view_plan[c].active && view_plan[c].entry_valid
+        && view_plan[c].last_round && (end_entry[c] == view_plan[c].entry));
 
     a_end_when_last :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        drain_q && open_plan[c].active && open_plan[c].entry_valid && open_plan[c].last_round
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        drain_q && view_plan[c].active && view_plan[c].entry_valid && view_plan[c].last_round
         |-> end_valid[c]);
 
     // Context release
     a_done_when_inactive :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] &&
-        drain_q |-> ctx_done[c] == (open_plan[c].active && !next_plan[c].active));
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] &&
+        drain_q |-> ctx_done[c] == (view_plan[c].active && !view_next[c].active));
 
     a_done_at_drain :
-    assert property (@(posedge clk) disable iff (!rst_n) local_ctx[c] && ctx_done[c] |-> drain_q);
+    assert property (@(posedge clk) disable iff (!rst_n) view_local[c] && ctx_done[c] |-> drain_q);
 
     // Quiet after reset
     a_quiet_after_reset :
