@@ -24,7 +24,8 @@ module lsc_dec_fifo #(
   logic pop;
 
   assign full = level_q == (PtrW + 1)'(Depth);
-  assign pop_valid = level_q != '0;
+  // Gate with rst_n too, so the port is low from the first reset cycle on
+  assign pop_valid = rst_n && level_q != '0;
   assign pop_data = mem[read_ptr_q];
   assign pop = pop_valid && pop_ready;
 
