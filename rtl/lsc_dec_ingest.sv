@@ -26,9 +26,9 @@ module lsc_dec_ingest
 
   localparam int unsigned MaskSlots = 8;
   localparam int unsigned MaskSlotW = $clog2(MaskSlots);
-  localparam int unsigned Buffers = 3;
-  localparam int unsigned BufferW = $clog2(Buffers);
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned FrameSlots = StoreLayers;
+  localparam int unsigned FrameSlotW = $clog2(FrameSlots);
+  localparam int unsigned QueueDepth = StoreLayers;
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned BeatW = $clog2(EventFrameBeats);
   localparam int unsigned InflightW = CountW;
@@ -41,25 +41,36 @@ module lsc_dec_ingest
 
   // Frame or flush waiting for the layer pipeline
   typedef struct packed {
-    logic                    frame;
-    logic                    flush_after;
-    round_t                  round;
-    session_t                session;
-    logic                    lost;
-    logic                    paired;
-    logic [MaskSlotW-1:0]    mask_slot;
-    logic                    bank_valid;
-    logic                    bank;
-    logic [ErasureWords-1:0] erased;
-    layer_op_t [NumCtx-1:0]  ops;
-    logic [BufferW-1:0]      buffer;
+    logic                 frame;
+    logic                 flush_after;
+    logic                 gap;
+    logic                 malformed;
+    logic                 paired;
+    logic [MaskSlotW-1:0] mask_slot;
+    logic                 bank_valid;
+    logic                 bank;
   } entry_t;
+
+  // Header fields that the frame needs until it is complete
+  typedef struct packed {
+    round_t   round;
+    session_t session;
+    logic     bank_valid;
+    logic     bank;
+  } recv_t;
+
+  // Header fields that the layer needs from its second stage on
+  typedef struct packed {
+    round_t                 round;
+    session_t               session;
+    logic                   lost;
+    layer_op_t [NumCtx-1:0] ops;
+  } header_t;
 
   // Layer context carried along the pipeline
   typedef struct packed {
     entry_t entry;
     logic   first;
-    logic   gap;
   } layer_ctx_t;
 
   typedef enum logic [1:0] {
@@ -69,99 +80,112 @@ module lsc_dec_ingest
   } proc_state_e;
 
   // Event receive
-  logic                        ready_en_q;
-  logic                        skip_q;
-  logic        [    BeatW-1:0] beat_q;
-  logic                        accept;
-  logic                        at_header;
-  logic                        frame_end;
-  logic                        malformed;
-  logic                        in_frame;
-  logic                        hold_header;
-  entry_t                      recv_q;
-  entry_t                      recv_hdr;
-  entry_t                      done_entry;
-  logic                        recv_flush_q;
-  logic        [  Buffers-1:0] buffer_busy_q;
-  logic        [  BufferW-1:0] free_buffer;
-  logic                        buffer_free;
-  word_t                       event_buf_q       [   Buffers] [NumWords];
-  logic        [InflightW-1:0] inflight_q;
-  logic        [     CountW:0] fill;
+  logic                               ready_en_q;
+  logic                               skip_q;
+  logic        [           BeatW-1:0] beat_q;
+  logic                               accept;
+  logic                               at_header;
+  logic                               frame_end;
+  logic                               malformed;
+  logic                               in_frame;
+  logic                               hold_header;
+  recv_t                              recv_q;
+  recv_t                              recv_hdr;
+  entry_t                             done_entry;
+  logic                               recv_gap;
+  logic                               recv_flush_q;
+  logic                               prev_valid_q;
+  round_t                             expected_round_q;
+  session_t                           prev_session_q;
+  logic        [      FrameSlotW-1:0] recv_slot_q;
+  logic        [       InflightW-1:0] inflight_q;
+  logic        [            CountW:0] fill;
+
+  // Frame slots: event words, header and erasure beats
+  logic                               event_wr_en;
+  logic        [FrameSlotW+WordW-1:0] event_wr_addr;
+  logic        [FrameSlotW+WordW-1:0] event_rd_addr;
+  word_t                              event_rd_data;
+  logic                               header_wr_en;
+  logic        [      2*WordBits-1:0] header_wr_data;
+  logic        [      2*WordBits-1:0] header_wr_mask;
+  logic                               header_rd_en;
+  logic        [      2*WordBits-1:0] header_rd_data;
 
   // Mask frames
-  logic                        pair_found;
-  logic        [MaskSlotW-1:0] pair_slot;
-  logic                        mask_rd_en;
-  word_t                       mask_rd_data;
-  logic                        mask_done;
-  logic                        mask_drop;
-  logic        [   MaskKeep:0] unused_kept_count;
+  logic                               pair_found;
+  logic        [       MaskSlotW-1:0] pair_slot;
+  logic                               mask_rd_en;
+  word_t                              mask_rd_data;
+  logic                               mask_done;
+  logic                               mask_drop;
+  logic        [          MaskKeep:0] unused_kept_count;
 
   // Entry queue
-  entry_t                      queue_q           [QueueDepth];
-  logic        [QueuePtrW-1:0] queue_head_q;
-  logic        [QueuePtrW-1:0] queue_tail_q;
-  logic        [  QueuePtrW:0] queue_count_q;
-  logic                        enqueue;
-  entry_t                      enqueue_entry;
-  logic                        dequeue;
-  logic                        flush_to_tail;
-  logic                        flush_to_proc;
-  logic                        flush_alone;
+  entry_t                             queue_q           [QueueDepth];
+  logic        [       QueuePtrW-1:0] queue_head_q;
+  logic        [       QueuePtrW-1:0] queue_tail_q;
+  logic        [         QueuePtrW:0] queue_count_q;
+  logic                               enqueue;
+  entry_t                             enqueue_entry;
+  logic                               dequeue;
+  logic                               flush_to_tail;
+  logic                               flush_to_proc;
+  logic                               flush_alone;
 
   // Layer pipeline, issue stage
-  proc_state_e                 state_q;
-  layer_ctx_t                  proc_q;
-  word_idx_t                   word_q;
-  logic                        proc_flush_q;
-  logic                        restart_q;
-  logic                        prev_valid_q;
-  round_t                      prev_round_q;
-  session_t                    prev_session_q;
-  logic                        issue;
-  logic                        issue_last;
-  logic                        start;
-  logic                        drained;
-  logic                        flush_exec;
-  logic                        start_gap;
+  proc_state_e                        state_q;
+  layer_ctx_t                         proc_q;
+  word_idx_t                          word_q;
+  logic        [      FrameSlotW-1:0] start_slot_q;
+  logic        [      FrameSlotW-1:0] proc_slot_q;
+  logic                               proc_flush_q;
+  logic                               restart_q;
+  logic                               issue;
+  logic                               issue_last;
+  logic                               start;
+  logic                               drained;
+  logic                               flush_exec;
 
   // Read stage
-  logic                        s1_valid_q;
-  word_idx_t                   s1_word_q;
-  layer_ctx_t                  s1_q;
-  word_t                       s1_mask;
-  word_t                       s1_prev;
-  word_t                       s1_results;
-  word_t                       s1_events;
+  logic                               s1_valid_q;
+  word_idx_t                          s1_word_q;
+  layer_ctx_t                         s1_q;
+  word_t                              s1_mask;
+  word_t                              s1_prev;
+  word_t                              s1_results;
+  header_t                            s1_header;
 
   // Compute stage
-  logic                        s2_valid_q;
-  word_idx_t                   s2_word_q;
-  layer_ctx_t                  s2_q;
-  word_t                       s2_mask_q;
-  word_t                       s2_prev_q;
-  word_t                       s2_results_q;
-  word_t                       s2_events_q;
-  word_t                       s2_valid_bits_q;
-  word_t                       s2_fresh_bits_q;
-  seam_t       [ WordBits-1:0] s2_seam_q;
-  logic        [ NumWords-1:0] defect_words_q;
+  logic                               s2_valid_q;
+  word_idx_t                          s2_word_q;
+  layer_ctx_t                         s2_q;
+  header_t                            s2_header_q;
+  logic        [    ErasureWords-1:0] s2_erased_q;
+  logic                               s2_lost;
+  word_t                              s2_mask_q;
+  word_t                              s2_prev_q;
+  word_t                              s2_results_q;
+  word_t                              s2_events_q;
+  word_t                              s2_valid_bits_q;
+  word_t                              s2_fresh_bits_q;
+  seam_t       [        WordBits-1:0] s2_seam_q;
+  logic        [        NumWords-1:0] defect_words_q;
 
-  logic        [   NumCtx-1:0] opens;
-  word_t                       opens_hit;
-  word_t                       fresh_round;
-  word_t                       events_used;
-  word_t                       results_after;
-  word_t                       compare_zero;
-  word_t                       detector;
-  word_t                       defect;
-  logic        [ NumWords-1:0] defect_words;
-  logic                        push;
+  logic        [          NumCtx-1:0] opens;
+  word_t                              opens_hit;
+  word_t                              fresh_round;
+  word_t                              events_used;
+  word_t                              results_after;
+  word_t                              compare_zero;
+  word_t                              detector;
+  word_t                              defect;
+  logic        [        NumWords-1:0] defect_words;
+  logic                               push;
 
   // Running results and previous mask
-  word_t                       results_q         [  NumWords];
-  word_t                       prev_mask_q       [  NumWords];
+  word_t                              results_q         [  NumWords];
+  word_t                              prev_mask_q       [  NumWords];
 
   // Accept beats outside reset
   always_ff @(posedge clk) begin
@@ -172,10 +196,9 @@ module lsc_dec_ingest
     end
   end
 
-  // Hold a header while the store and the frames in flight fill 64 layers
+  // Hold a header only while the store and the frames in flight fill 64 layers
   assign fill = (CountW + 1)'(lwr.count) + (CountW + 1)'(inflight_q);
-  assign hold_header = lwr.full || fill >= (CountW + 1)'(StoreLayers) || !buffer_free
-      || queue_count_q > (QueuePtrW + 1)'(QueueDepth - 2);
+  assign hold_header = lwr.full || fill >= (CountW + 1)'(StoreLayers);
   assign at_header = beat_q == '0 && !skip_q;
   assign in_frame = (accept && at_header) || beat_q != '0;
   // Gate with rst_n too, so the port is low from the first reset cycle on
@@ -184,37 +207,14 @@ module lsc_dec_ingest
   assign frame_end = accept && !skip_q && (ev_tlast || beat_q == BeatW'(EventFrameBeats - 1));
   assign malformed = !(ev_tlast && beat_q == BeatW'(EventFrameBeats - 1));
 
-  // Pick a free event buffer
-  always_comb begin
-    free_buffer = '0;
-    buffer_free = 1'b0;
-    for (int buffer = Buffers - 1; buffer >= 0; buffer--) begin
-      if (!buffer_busy_q[buffer]) begin
-        free_buffer = BufferW'(buffer);
-        buffer_free = 1'b1;
-      end
-    end
-  end
-
-  // Decode the header, straight from the beat in its own cycle
+  // Take the header fields straight from the beat in its own cycle
   always_comb begin
     recv_hdr = recv_q;
     if (at_header) begin
-      recv_hdr.frame = 1'b1;
-      recv_hdr.flush_after = 1'b0;
       recv_hdr.round = ev_tdata[RoundW-1:0];
       recv_hdr.session = ev_tdata[HdrSessionLsb+:SessionW];
-      recv_hdr.lost = ev_tdata[HdrLostBit];
-      recv_hdr.paired = 1'b0;
-      recv_hdr.mask_slot = '0;
       recv_hdr.bank_valid = gword.layer_bank_valid;
       recv_hdr.bank = gword.layer_bank;
-      recv_hdr.erased = '0;
-      recv_hdr.buffer = free_buffer;
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        recv_hdr.ops[ctx].valid = ev_tdata[HdrParityLsb+ctx];
-        recv_hdr.ops[ctx].id = ev_tdata[HdrOpLsb+OpIdW*ctx+:OpIdW];
-      end
     end
   end
 
@@ -247,30 +247,82 @@ module lsc_dec_ingest
     if (accept && at_header) begin
       recv_q <= recv_hdr;
     end
-    if (accept && beat_q == BeatW'(1)) begin
-      recv_q.erased <= ev_tdata[ErasureWords-1:0];
+  end
+
+  // Give every frame the next slot, in the order that the pipeline takes them.
+  // Neither the 64 slots nor the 64 queue entries can run out, because a
+  // header is held once the store and the frames in flight reach 64.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recv_slot_q <= '0;
+    end else if (frame_end) begin
+      recv_slot_q <= recv_slot_q + FrameSlotW'(1);
     end
   end
 
+  // Store the event words, the header and the erasure beat of the frame
+  assign event_wr_en = accept && beat_q >= BeatW'(2);
+  assign event_wr_addr = {recv_slot_q, word_idx_t'(beat_q - BeatW'(2))};
+  assign header_wr_en = accept && !skip_q && (at_header || beat_q == BeatW'(1));
+  assign header_wr_data = {ev_tdata, ev_tdata};
+  assign header_wr_mask = at_header ? {{WordBits{1'b0}}, {WordBits{1'b1}}}
+                                    : {{WordBits{1'b1}}, {WordBits{1'b0}}};
+
+  lsc_dec_ram_1r1w #(
+      .Depth(FrameSlots * NumWords),
+      .Width(WordBits)
+  ) u_event_words (
+      .clk    (clk),
+      .wr_en  (event_wr_en),
+      .wr_addr(event_wr_addr),
+      .wr_data(ev_tdata),
+      .wr_mask('1),
+      .rd_en  (issue),
+      .rd_addr(event_rd_addr),
+      .rd_data(event_rd_data)
+  );
+
+  lsc_dec_ram_1r1w #(
+      .Depth(FrameSlots),
+      .Width(2 * WordBits)
+  ) u_headers (
+      .clk    (clk),
+      .wr_en  (header_wr_en),
+      .wr_addr(recv_slot_q),
+      .wr_data(header_wr_data),
+      .wr_mask(header_wr_mask),
+      .rd_en  (header_rd_en),
+      .rd_addr(proc_slot_q),
+      .rd_data(header_rd_data)
+  );
+
+  // Find a gap against the frame before, which the pipeline takes just before it
+  assign recv_gap = prev_valid_q
+      && (recv_hdr.round != expected_round_q || recv_hdr.session != prev_session_q);
+
   always_ff @(posedge clk) begin
-    if (accept && beat_q >= BeatW'(2)) begin
-      event_buf_q[recv_q.buffer][word_idx_t'(beat_q-BeatW'(2))] <= ev_tdata;
+    if (!rst_n) begin
+      prev_valid_q     <= 1'b0;
+      expected_round_q <= '0;
+      prev_session_q   <= '0;
+    end else if (frame_end) begin
+      prev_valid_q     <= 1'b1;
+      expected_round_q <= recv_hdr.round + round_t'(1);
+      prev_session_q   <= recv_hdr.session;
     end
   end
 
   // Pair the completed frame with its mask frame
   always_comb begin
-    done_entry = recv_hdr;
-    done_entry.paired = pair_found;
-    done_entry.mask_slot = pair_slot;
-    done_entry.lost = recv_hdr.lost || malformed;
+    done_entry             = '0;
+    done_entry.frame       = 1'b1;
     done_entry.flush_after = recv_flush_q || cfg.flush;
-    if (beat_q == BeatW'(1)) begin
-      done_entry.erased = ev_tdata[ErasureWords-1:0];
-    end
-    if (!pair_found) begin
-      done_entry.erased = '1;
-    end
+    done_entry.gap         = recv_gap;
+    done_entry.malformed   = malformed;
+    done_entry.paired      = pair_found;
+    done_entry.mask_slot   = pair_slot;
+    done_entry.bank_valid  = recv_hdr.bank_valid;
+    done_entry.bank        = recv_hdr.bank;
   end
 
   lsc_dec_ingest_mask #(
@@ -356,20 +408,11 @@ module lsc_dec_ingest
     end
   end
 
-  // Track event buffers and frames not yet stored
+  // Count the frames taken and not yet stored
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      buffer_busy_q <= '0;
-      inflight_q    <= '0;
+      inflight_q <= '0;
     end else begin
-      for (int buffer = 0; buffer < Buffers; buffer++) begin
-        if (accept && at_header && free_buffer == BufferW'(buffer)) begin
-          buffer_busy_q[buffer] <= 1'b1;
-        end else if (s1_valid_q && s1_word_q == word_idx_t'(NumWords - 1)
-            && s1_q.entry.buffer == BufferW'(buffer)) begin
-          buffer_busy_q[buffer] <= 1'b0;
-        end
-      end
       inflight_q <= inflight_q + InflightW'(frame_end) - InflightW'(push);
     end
   end
@@ -377,8 +420,6 @@ module lsc_dec_ingest
   // Start the next frame or flush from the queue
   assign dequeue = queue_count_q != '0 && (state_q == ProcIdle);
   assign start = dequeue && queue_q[queue_head_q].frame;
-  assign start_gap = prev_valid_q && (queue_q[queue_head_q].round != prev_round_q + round_t'(1)
-      || queue_q[queue_head_q].session != prev_session_q);
   assign issue = state_q == ProcFrame;
   assign issue_last = issue && word_q == word_idx_t'(NumWords - 1);
   assign drained = !s1_valid_q && !s2_valid_q;
@@ -386,24 +427,20 @@ module lsc_dec_ingest
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q        <= ProcIdle;
-      word_q         <= '0;
-      proc_flush_q   <= 1'b0;
-      restart_q      <= 1'b1;
-      prev_valid_q   <= 1'b0;
-      prev_round_q   <= '0;
-      prev_session_q <= '0;
+      state_q      <= ProcIdle;
+      word_q       <= '0;
+      start_slot_q <= '0;
+      proc_flush_q <= 1'b0;
+      restart_q    <= 1'b1;
     end else begin
       case (state_q)
         ProcIdle: begin
           if (start) begin
-            state_q        <= ProcFrame;
-            word_q         <= '0;
-            proc_flush_q   <= queue_q[queue_head_q].flush_after || flush_to_proc;
-            restart_q      <= 1'b0;
-            prev_valid_q   <= 1'b1;
-            prev_round_q   <= queue_q[queue_head_q].round;
-            prev_session_q <= queue_q[queue_head_q].session;
+            state_q      <= ProcFrame;
+            word_q       <= '0;
+            start_slot_q <= start_slot_q + FrameSlotW'(1);
+            proc_flush_q <= queue_q[queue_head_q].flush_after || flush_to_proc;
+            restart_q    <= 1'b0;
           end else if (dequeue) begin
             state_q <= ProcFlush;
           end
@@ -430,17 +467,19 @@ module lsc_dec_ingest
   always_ff @(posedge clk) begin
     if (start) begin
       proc_q.entry <= queue_q[queue_head_q];
-      proc_q.first <= restart_q || start_gap;
-      proc_q.gap   <= start_gap;
+      proc_slot_q  <= start_slot_q;
+      proc_q.first <= restart_q || queue_q[queue_head_q].gap;
     end
   end
 
-  // Issue the graph and mask reads of one word
+  // Issue the graph, mask, event and header reads of one word
   assign gword.rd_en = issue && proc_q.entry.bank_valid;
   assign gword.rd_bank = proc_q.entry.bank;
   assign gword.rd_word = word_q;
   assign mask_rd_en = issue && proc_q.entry.paired;
   assign mask_done = issue_last && proc_q.entry.paired;
+  assign event_rd_addr = {proc_slot_q, word_q};
+  assign header_rd_en = issue && word_q == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -467,12 +506,17 @@ module lsc_dec_ingest
       s1_prev = '0;
       s1_results = '0;
     end
-    s1_mask   = s1_q.entry.paired ? mask_rd_data : s1_prev;
-    s1_events = '0;
-    for (int buffer = 0; buffer < Buffers; buffer++) begin
-      if (s1_q.entry.buffer == BufferW'(buffer)) begin
-        s1_events = event_buf_q[buffer][s1_word_q];
-      end
+    s1_mask = s1_q.entry.paired ? mask_rd_data : s1_prev;
+  end
+
+  // Decode the header read with the first word
+  always_comb begin
+    s1_header.round = header_rd_data[RoundW-1:0];
+    s1_header.session = header_rd_data[HdrSessionLsb+:SessionW];
+    s1_header.lost = header_rd_data[HdrLostBit];
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      s1_header.ops[ctx].valid = header_rd_data[HdrParityLsb+ctx];
+      s1_header.ops[ctx].id = header_rd_data[HdrOpLsb+OpIdW*ctx+:OpIdW];
     end
   end
 
@@ -483,18 +527,24 @@ module lsc_dec_ingest
       s2_mask_q       <= s1_mask;
       s2_prev_q       <= s1_prev;
       s2_results_q    <= s1_results;
-      s2_events_q     <= s1_events;
+      s2_events_q     <= event_rd_data;
       s2_valid_bits_q <= s1_q.entry.bank_valid ? gword.valid : '0;
       s2_fresh_bits_q <= gword.fresh;
       s2_seam_q       <= gword.seam;
     end
+    if (s1_valid_q && s1_word_q == '0) begin
+      s2_header_q <= s1_header;
+      s2_erased_q <= header_rd_data[WordBits+:ErasureWords];
+    end
   end
+
+  assign s2_lost = s2_q.entry.malformed || s2_header_q.lost;
 
   // Look up the header operations
   always_comb begin
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      optab.id[ctx] = s2_q.entry.ops[ctx].id;
-      opens[ctx] = s2_q.entry.ops[ctx].valid && optab.entry[ctx].opens
+      optab.id[ctx] = s2_header_q.ops[ctx].id;
+      opens[ctx] = s2_header_q.ops[ctx].valid && optab.entry[ctx].opens
           && optab.entry[ctx].seam != '0;
     end
   end
@@ -510,8 +560,8 @@ module lsc_dec_ingest
       end
     end
     fresh_round = ~s2_prev_q | opens_hit;
-    events_used = s2_q.entry.lost ? s2_results_q : s2_events_q;
-    results_after = s2_q.entry.lost ? '0 : s2_results_q ^ s2_events_q;
+    events_used = s2_lost ? s2_results_q : s2_events_q;
+    results_after = s2_lost ? '0 : s2_results_q ^ s2_events_q;
     compare_zero = fresh_round & ~s2_fresh_bits_q;
     detector = s2_valid_bits_q & s2_mask_q & ~(fresh_round & s2_fresh_bits_q);
     defect = detector & ((compare_zero & results_after) | (~compare_zero & events_used));
@@ -533,19 +583,20 @@ module lsc_dec_ingest
   assign lwr.row_word = s2_word_q;
   assign lwr.row = '{mask: s2_mask_q, detector: detector, defect: defect};
   assign lwr.push = push;
-  assign lwr.mark_last = (push && s2_q.gap) || flush_exec;
+  assign lwr.mark_last = (push && s2_q.entry.gap) || flush_exec;
 
+  // Erase every word of a lost layer and of one without a mask frame
   always_comb begin
     lwr.meta = '0;
-    lwr.meta.round = s2_q.entry.round;
-    lwr.meta.session = s2_q.entry.session;
-    lwr.meta.lost = s2_q.entry.lost;
+    lwr.meta.round = s2_header_q.round;
+    lwr.meta.session = s2_header_q.session;
+    lwr.meta.lost = s2_lost;
     lwr.meta.first = s2_q.first;
     lwr.meta.bank_valid = s2_q.entry.bank_valid;
     lwr.meta.bank = s2_q.entry.bank;
-    lwr.meta.erased = s2_q.entry.lost ? '1 : s2_q.entry.erased;
+    lwr.meta.erased = (s2_lost || !s2_q.entry.paired) ? '1 : s2_erased_q;
     lwr.meta.defect_words = defect_words;
-    lwr.meta.ops = s2_q.entry.ops;
+    lwr.meta.ops = s2_header_q.ops;
   end
 
   // Counted events
@@ -553,6 +604,6 @@ module lsc_dec_ingest
   assign events.mask_drop = mask_drop;
   assign events.no_mask = frame_end && !pair_found;
   assign events.malformed = frame_end && malformed;
-  assign events.flush = push && s2_q.gap;
+  assign events.flush = push && s2_q.entry.gap;
 
 endmodule

@@ -17,7 +17,7 @@ module lsc_dec_ingest_checker
     input logic                   row_we,
     input word_idx_t              row_word,
     input logic                   push,
-    input logic      [       2:0] queue_count,
+    input logic      [  LayerW:0] queue_count,
     input logic                   enqueue,
     input logic                   dequeue,
     input logic      [MaskKeep:0] kept_count,
@@ -25,11 +25,20 @@ module lsc_dec_ingest_checker
     input logic                   malformed
 );
 
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = StoreLayers;
 
-  // Keep the event input closed in reset and in the cycle after it
+  // Keep the event input closed from the first reset cycle to the cycle after it
+  assert property (@(posedge clk) !rst_n |-> !ev_tready)
+  else $error("dec ingest: ev_tready high in reset");
+
   assert property (@(posedge clk) !rst_n |=> !ev_tready)
-  else $error("dec ingest: ev_tready high in or right after reset");
+  else $error("dec ingest: ev_tready high in the cycle that leaves reset");
+
+  // Hold a header only while the store and the frames in flight fill 64 layers
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && at_header && !ev_tready |-> fill >= (CountW + 1)'(StoreLayers))
+  else $error("dec ingest: header held with %0d layers stored or in flight", fill);
 
   // Hold beats back only at a header
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !at_header |-> ev_tready)
@@ -70,7 +79,8 @@ module lsc_dec_ingest_checker
 
   // Keep the entry queue within its depth
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_count <= 3'(QueueDepth) && !(enqueue && !dequeue && queue_count == 3'(QueueDepth)))
+      queue_count <= (LayerW + 1)'(QueueDepth)
+      && !(enqueue && !dequeue && queue_count == (LayerW + 1)'(QueueDepth)))
   else $error("dec ingest: entry queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) dequeue |-> queue_count != '0)
@@ -83,10 +93,6 @@ module lsc_dec_ingest_checker
   // Cover points
   c_store_full_header :
   cover property (@(posedge clk) disable iff (!rst_n) ev_tvalid && at_header && !ev_tready);
-
-  c_backlog_header :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ev_tvalid && at_header && !ev_tready && fill < (CountW + 1)'(StoreLayers));
 
   c_malformed :
   cover property (@(posedge clk) disable iff (!rst_n) frame_end && malformed);
