@@ -25,7 +25,8 @@ module lsc_dec_ingest
 );
 
   localparam int unsigned MaskSlots = 8;
-  localparam int unsigned MaskSlotW = $clog2(MaskSlots);
+  localparam int unsigned MaskPages = 128;
+  localparam int unsigned MaskPageW = $clog2(MaskPages);
   localparam int unsigned FrameSlots = StoreLayers;
   localparam int unsigned FrameSlotW = $clog2(FrameSlots);
   localparam int unsigned QueueDepth = StoreLayers;
@@ -46,7 +47,7 @@ module lsc_dec_ingest
     logic                 gap;
     logic                 malformed;
     logic                 paired;
-    logic [MaskSlotW-1:0] mask_slot;
+    logic [MaskPageW-1:0] mask_page;
     logic                 bank_valid;
     logic                 bank;
   } entry_t;
@@ -114,7 +115,7 @@ module lsc_dec_ingest
 
   // Mask frames
   logic                               pair_found;
-  logic        [       MaskSlotW-1:0] pair_slot;
+  logic        [       MaskPageW-1:0] pair_page;
   logic                               mask_rd_en;
   word_t                              mask_rd_data;
   logic                               mask_done;
@@ -320,13 +321,14 @@ module lsc_dec_ingest
     done_entry.gap         = recv_gap;
     done_entry.malformed   = malformed;
     done_entry.paired      = pair_found;
-    done_entry.mask_slot   = pair_slot;
+    done_entry.mask_page   = pair_page;
     done_entry.bank_valid  = recv_hdr.bank_valid;
     done_entry.bank        = recv_hdr.bank;
   end
 
   lsc_dec_ingest_mask #(
-      .Slots(MaskSlots)
+      .Slots(MaskSlots),
+      .Pages(MaskPages)
   ) u_mask (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -336,11 +338,11 @@ module lsc_dec_ingest
       .pair_valid(frame_end),
       .pair_round(recv_hdr.round),
       .pair_found(pair_found),
-      .pair_slot (pair_slot),
+      .pair_page (pair_page),
       .done_valid(mask_done),
-      .done_slot (proc_q.entry.mask_slot),
+      .done_page (proc_q.entry.mask_page),
       .rd_en     (mask_rd_en),
-      .rd_slot   (proc_q.entry.mask_slot),
+      .rd_page   (proc_q.entry.mask_page),
       .rd_word   (word_q),
       .rd_data   (mask_rd_data),
       .drop      (mask_drop),

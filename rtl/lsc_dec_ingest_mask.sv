@@ -4,7 +4,9 @@ module lsc_dec_ingest_mask
   import lsc_dec_pkg::*;
 #(
     parameter int unsigned Slots = 8,
-    localparam int unsigned SlotIdxW = $clog2(Slots)
+    parameter int unsigned Pages = 128,
+    localparam int unsigned SlotIdxW = $clog2(Slots),
+    localparam int unsigned PageW = $clog2(Pages)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,25 +17,25 @@ module lsc_dec_ingest_mask
     input logic                mask_last,
 
     // Pairing with a completed event frame
-    input  logic                  pair_valid,
-    input  round_t                pair_round,
-    output logic                  pair_found,
-    output logic   [SlotIdxW-1:0] pair_slot,
+    input  logic               pair_valid,
+    input  round_t             pair_round,
+    output logic               pair_found,
+    output logic   [PageW-1:0] pair_page,
 
-    // Slot read by the layer pipeline, freed once its last word is read
-    input  logic                     done_valid,
-    input  logic      [SlotIdxW-1:0] done_slot,
-    input  logic                     rd_en,
-    input  logic      [SlotIdxW-1:0] rd_slot,
-    input  word_idx_t                rd_word,
-    output word_t                    rd_data,
+    // Page read by the layer pipeline, freed once its last word is read
+    input  logic                  done_valid,
+    input  logic      [PageW-1:0] done_page,
+    input  logic                  rd_en,
+    input  logic      [PageW-1:0] rd_page,
+    input  word_idx_t             rd_word,
+    output word_t                 rd_data,
 
     output logic              drop,
     output logic [MaskKeep:0] kept_count
 );
 
   localparam int unsigned BeatW = $clog2(MaskFrameBeats + 1);
-  localparam int unsigned RamDepth = Slots * NumWords;
+  localparam int unsigned RamDepth = Pages * NumWords;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
 
   typedef enum logic [1:0] {
@@ -49,7 +51,12 @@ module lsc_dec_ingest_mask
   logic        [SlotIdxW-1:0] free_slot;
   round_t                     fill_round_q;
   logic        [   Slots-1:0] kept_q;
-  logic        [   Slots-1:0] busy_q;
+  logic        [   PageW-1:0] fill_page_q;
+  logic        [   PageW-1:0] free_page;
+  logic        [   PageW-1:0] page_q       [Slots];
+  logic        [   Pages-1:0] page_busy_q;
+  logic        [   Pages-1:0] page_taken;
+  logic        [SlotIdxW-1:0] pair_slot;
   round_t                     round_q      [Slots];
   logic        [   Slots-1:0] release_hit;
   logic        [   Slots-1:0] match;
@@ -64,12 +71,25 @@ module lsc_dec_ingest_mask
   logic        [RamAddrW-1:0] ram_wr_addr;
   logic        [RamAddrW-1:0] ram_rd_addr;
 
-  // Pick the lowest slot neither kept nor waiting to be read
+  // Pick the lowest slot not kept, and the lowest page neither busy nor filling
   always_comb begin
     free_slot = '0;
     for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (!kept_q[slot] && !busy_q[slot]) begin
+      if (!kept_q[slot]) begin
         free_slot = SlotIdxW'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    page_taken = page_busy_q;
+    if (state_q == MaskBody) begin
+      page_taken[fill_page_q] = 1'b1;
+    end
+    free_page = '0;
+    for (int page = Pages - 1; page >= 0; page--) begin
+      if (!page_taken[page]) begin
+        free_page = PageW'(page);
       end
     end
   end
@@ -87,7 +107,7 @@ module lsc_dec_ingest_mask
   assign frame_good = frame_end && state_q == MaskBody && !long_q
       && beat_q == BeatW'(MaskFrameBeats - 1);
   assign ram_we = mask_valid && state_q == MaskBody && !long_q;
-  assign ram_wr_addr = {fill_slot_q, word_idx_t'(beat_q - BeatW'(1))};
+  assign ram_wr_addr = {fill_page_q, word_idx_t'(beat_q - BeatW'(1))};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,10 +141,11 @@ module lsc_dec_ingest_mask
     end
   end
 
-  // Take the slot and round at the header
+  // Take the slot, page and round at the header
   always_ff @(posedge clk) begin
     if (mask_valid && state_q == MaskHeader) begin
       fill_slot_q  <= free_slot;
+      fill_page_q  <= free_page;
       fill_round_q <= mask_data[RoundW-1:0];
     end
   end
@@ -178,11 +199,10 @@ module lsc_dec_ingest_mask
     end
   end
 
-  // Keep, release and protect slots
+  // Keep and release slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kept_q <= '0;
-      busy_q <= '0;
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
         if (release_hit[slot]) begin
@@ -190,11 +210,27 @@ module lsc_dec_ingest_mask
         end else if (keep_now[slot]) begin
           kept_q[slot] <= 1'b1;
         end
-        if (pair_valid && pair_found && pair_slot == SlotIdxW'(slot)) begin
-          busy_q[slot] <= 1'b1;
-        end else if (done_valid && done_slot == SlotIdxW'(slot)) begin
-          busy_q[slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Keep a page busy from its frame's keep to the last read of a paired frame.
+  // A paired frame leaves its slot at once, so up to 64 frames waiting in the
+  // layer pipeline hold pages, and 128 pages cover them and the kept frames.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      page_busy_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (release_hit[slot] && !(pair_found && pair_slot == SlotIdxW'(slot))) begin
+          page_busy_q[page_q[slot]] <= 1'b0;
         end
+      end
+      if (done_valid) begin
+        page_busy_q[done_page] <= 1'b0;
+      end
+      if (|keep_now) begin
+        page_busy_q[fill_page_q] <= 1'b1;
       end
     end
   end
@@ -202,11 +238,14 @@ module lsc_dec_ingest_mask
   always_ff @(posedge clk) begin
     if (frame_good && !drop) begin
       round_q[fill_slot_q] <= fill_round_q;
+      page_q[fill_slot_q]  <= fill_page_q;
     end
   end
 
-  // Mask words of every slot
-  assign ram_rd_addr = {rd_slot, rd_word};
+  assign pair_page   = page_q[pair_slot];
+
+  // Mask words of every page
+  assign ram_rd_addr = {rd_page, rd_word};
 
   lsc_dec_ram_1r1w #(
       .Depth(RamDepth),

@@ -11,5 +11,6 @@ rtl/lsc_dec_ingest_mask.sv
 rtl/lsc_dec_ingest.sv
 rtl/lsc_dec_layers.sv
 rtl/checkers/lsc_dec_ingest_checker.sv
+rtl/checkers/lsc_dec_ingest_mask_checker.sv
 rtl/checkers/lsc_dec_layers_checker.sv
 dv/dec/unit/lsc_dec_ingest_tb.sv
