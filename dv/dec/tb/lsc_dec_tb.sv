@@ -168,6 +168,7 @@ module lsc_dec_tb;
       if (frm_tvalid !== 1'b0)
         fail("frm_tvalid is not low in reset or in the cycle that leaves it");
       if (pready !== 1'b0) fail("pready is not low in reset or in the cycle that leaves it");
+      if (pslverr !== 1'b0) fail("pslverr is not low in reset or in the cycle that leaves it");
       if (irq !== 1'b0) fail("irq is not low in reset or in the cycle that leaves it");
     end
     rst_n_last <= rst_n;
@@ -176,7 +177,7 @@ module lsc_dec_tb;
   // Outputs known outside reset
   always @(posedge clk) begin
     if (rst_n === 1'b1 && rst_n_last === 1'b1) begin
-      if ($isunknown({ev_tready, rec_tvalid, frm_tvalid, pready, irq}))
+      if ($isunknown({ev_tready, rec_tvalid, frm_tvalid, pready, pslverr, irq}))
         fail("a handshake or interrupt output is unknown");
       if (rec_tvalid === 1'b1 && $isunknown(rec_tdata)) fail("rec_tdata is unknown while valid");
       if (frm_tvalid === 1'b1 && $isunknown(frm_tdata)) fail("frm_tdata is unknown while valid");

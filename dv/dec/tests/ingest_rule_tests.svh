@@ -440,3 +440,63 @@ end)
               begin
   same_cycle_run();
 end)
+
+// Cycles in which a header was offered and held, and the longest hold
+bit watch_holds;
+int header_holds;
+int hold_run;
+int longest_hold;
+
+always @(posedge clk) begin
+  if (watch_holds && rst_n === 1'b1 && ev_tvalid === 1'b1 && ev_tready !== 1'b1) begin
+    header_holds++;
+    hold_run++;
+    if (hold_run > longest_hold) longest_hold = hold_run;
+  end else hold_run = 0;
+end
+
+// Fewer than 64 frames are sent in all, so the store never holds 64 layers
+// and no header may be held
+task automatic header_hold_run();
+  logic [31:0] status;
+  stream_setup(4, 4, 56);
+  stream_plan(0, 6);
+  watch_holds = 1'b1;
+  note("24 two-beat frames back to back with no mask frame");
+  for (int index = 6; index < 30; index++) put_event_frame(plan[index].frame, 2, 1);
+  event_bfm.wait_idle();
+
+  note("8 whole frames behind them, each after its mask frame, so they wait paired");
+  for (int index = 30; index < 38; index++) begin
+    put_mask_frame(plan[index].mask);
+    mask_bfm.wait_idle();
+    put_event_frame(plan[index].frame, EventFrameBeats, EventFrameBeats - 1);
+    event_bfm.wait_idle();
+  end
+  reg_read(RegStatus, status);
+  note($sformatf("%0d layers stored once the last of them is in", status[6:0]));
+
+  note("12 two-beat frames, each after the mask frame of its round");
+  for (int index = 38; index < 50; index++) begin
+    put_mask_frame(plan[index].mask);
+    mask_bfm.wait_idle();
+    put_event_frame(plan[index].frame, 2, 1);
+  end
+  event_bfm.wait_idle();
+  note("whole frames every round");
+  stream_plan(50);
+  watch_holds = 1'b0;
+  note($sformatf(
+       "%0d cycles with a header held, the longest hold %0d cycles", header_holds, longest_hold));
+  if (header_holds > 0)
+    fail($sformatf(
+         "ev_tready held a header for %0d cycles with fewer than 64 frames sent", header_holds));
+  finish_run();
+  expect_counter(RegCntMalformed, 36);
+  expect_counter(RegCntNoMask, 24);
+endtask
+
+`LSC_DEC_TEST("decoder_header_hold",
+              begin
+  header_hold_run();
+end)

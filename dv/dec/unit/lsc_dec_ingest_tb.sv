@@ -118,8 +118,8 @@ module lsc_dec_ingest_tb;
   end
 
   // Reference state
-  kept_t                     kept                 [              $];
-  layer_t_exp                expected             [              $];
+  kept_t                     kept            [              $];
+  layer_t_exp                expected        [              $];
   slot_vec_t                 results;
   slot_vec_t                 prev_mask;
   logic                      prev_valid;
@@ -131,7 +131,6 @@ module lsc_dec_ingest_tb;
   int                        stored;
   int                        errors;
   int                        layers_checked;
-  int                        backlog_holds;
   int                        full_holds;
   int                        count_drop;
   int                        count_no_mask;
@@ -142,10 +141,9 @@ module lsc_dec_ingest_tb;
   int                        seen_malformed;
   int                        seen_flush;
   longint                    cycle;
-  longint                    last_malformed_cycle;
   logic                      mask_synced;
-  logic       [WordBits-1:0] mask_beats           [              $];
-  logic       [WordBits-1:0] event_beats          [EventFrameBeats];
+  logic       [WordBits-1:0] mask_beats      [              $];
+  logic       [WordBits-1:0] event_beats     [EventFrameBeats];
   int                        event_count;
   logic                      event_skip;
   int                        skipped_beats;
@@ -293,11 +291,7 @@ module lsc_dec_ingest_tb;
         if (event_skip) fail("ev_tready low while beats are dropped");
         else if (event_count != 0) fail("ev_tready low inside a frame");
         else if (stored >= StoreLayers) full_holds++;
-        else begin
-          backlog_holds++;
-          if (cycle - last_malformed_cycle > 64)
-            fail($sformatf("ev_tready low at a header with %0d layers stored", stored));
-        end
+        else fail($sformatf("ev_tready low at a header with %0d layers stored", stored));
       end
       if (ev_tvalid && ev_tready && event_skip) begin
         skipped_beats++;
@@ -306,7 +300,6 @@ module lsc_dec_ingest_tb;
         event_beats[event_count] = ev_tdata;
         event_count++;
         if (ev_tlast || event_count == EventFrameBeats) begin
-          if (!(ev_tlast && event_count == EventFrameBeats)) last_malformed_cycle = cycle;
           take_event(event_beats, event_count, ev_tlast);
           if (!ev_tlast) event_skip = 1'b1;
           event_count = 0;
@@ -497,7 +490,6 @@ module lsc_dec_ingest_tb;
     prev_valid = 1'b0;
     flush_deferred = 1'b0;
     stored = 0;
-    last_malformed_cycle = -1000;
 
     // Graph with seams and an operation table with opens
     for (int slot = 0; slot < NumSlots; slot++) begin
@@ -601,6 +593,15 @@ module lsc_dec_ingest_tb;
         plan_last[frame] = EventFrameBeats;
         plan_tail[frame] = $urandom_range(0, 3);
       end
+
+      // Send bursts of two-beat frames with no mask frame, one every two cycles
+      if (frame % 500 >= 470) begin
+        plan_mask_beats[frame] = 0;
+        plan_mask_twice[frame] = 1'b0;
+        plan_length[frame] = 2;
+        plan_last[frame] = 1;
+        plan_tail[frame] = 0;
+      end
       round = round + 16'd1;
     end
 
@@ -609,6 +610,13 @@ module lsc_dec_ingest_tb;
     fork
       begin
         for (int frame = 0; frame < Frames; frame++) begin
+          // Let the store drain before a burst, so that its headers must be taken
+          if (frame % 500 == 470) begin
+            while (stored > 8) begin
+              hold_target = 0;
+              @(negedge clk);
+            end
+          end
           fork
             if (frame + 1 < Frames) send_plan_mask(frame + 1);
             send_event(plan_beats[frame], plan_length[frame], plan_last[frame], plan_tail[frame],
@@ -651,9 +659,7 @@ module lsc_dec_ingest_tb;
         "ingest_tb: %0d layers checked, %0d mask drops, %0d without mask, %0d malformed, %0d flushes",
         layers_checked, count_drop, count_no_mask, count_malformed, count_flush);
     $display("ingest_tb: %0d beats dropped after reset and after cut frames", skipped_beats);
-    $display(
-        "ingest_tb: headers held %0d cycles with the store full, %0d cycles behind short frames",
-        full_holds, backlog_holds);
+    $display("ingest_tb: headers held %0d cycles with the store full", full_holds);
     if (errors == 0) begin
       $display("PASS lsc_dec_ingest_tb");
     end else begin
