@@ -108,10 +108,10 @@ module lsc_dec_ingest
   logic        [FrameSlotW+WordW-1:0] event_rd_addr;
   word_t                              event_rd_data;
   logic                               header_wr_en;
-  logic        [      2*WordBits-1:0] header_wr_data;
-  logic        [      2*WordBits-1:0] header_wr_mask;
+  logic                               erasure_wr_en;
   logic                               header_rd_en;
-  logic        [      2*WordBits-1:0] header_rd_data;
+  word_t                              header_rd_data;
+  word_t                              erasure_rd_data;
 
   // Mask frames
   logic                               pair_found;
@@ -262,12 +262,10 @@ module lsc_dec_ingest
   end
 
   // Store the event words, the header and the erasure beat of the frame
-  assign event_wr_en = accept && beat_q >= BeatW'(2);
+  assign event_wr_en   = accept && beat_q >= BeatW'(2);
   assign event_wr_addr = {recv_slot_q, word_idx_t'(beat_q - BeatW'(2))};
-  assign header_wr_en = accept && !skip_q && (at_header || beat_q == BeatW'(1));
-  assign header_wr_data = {ev_tdata, ev_tdata};
-  assign header_wr_mask = at_header ? {{WordBits{1'b0}}, {WordBits{1'b1}}}
-                                    : {{WordBits{1'b1}}, {WordBits{1'b0}}};
+  assign header_wr_en  = accept && at_header;
+  assign erasure_wr_en = accept && !skip_q && beat_q == BeatW'(1);
 
   lsc_dec_ram_1r1w #(
       .Depth(FrameSlots * NumWords),
@@ -285,16 +283,30 @@ module lsc_dec_ingest
 
   lsc_dec_ram_1r1w #(
       .Depth(FrameSlots),
-      .Width(2 * WordBits)
+      .Width(WordBits)
   ) u_headers (
       .clk    (clk),
       .wr_en  (header_wr_en),
       .wr_addr(recv_slot_q),
-      .wr_data(header_wr_data),
-      .wr_mask(header_wr_mask),
+      .wr_data(ev_tdata),
+      .wr_mask('1),
       .rd_en  (header_rd_en),
       .rd_addr(proc_slot_q),
       .rd_data(header_rd_data)
+  );
+
+  lsc_dec_ram_1r1w #(
+      .Depth(FrameSlots),
+      .Width(WordBits)
+  ) u_erasures (
+      .clk    (clk),
+      .wr_en  (erasure_wr_en),
+      .wr_addr(recv_slot_q),
+      .wr_data(ev_tdata),
+      .wr_mask('1),
+      .rd_en  (header_rd_en),
+      .rd_addr(proc_slot_q),
+      .rd_data(erasure_rd_data)
   );
 
   // Find a gap against the frame before, which the pipeline takes just before it
@@ -536,7 +548,7 @@ module lsc_dec_ingest
     end
     if (s1_valid_q && s1_word_q == '0) begin
       s2_header_q <= s1_header;
-      s2_erased_q <= header_rd_data[WordBits+:ErasureWords];
+      s2_erased_q <= erasure_rd_data;
     end
   end
 

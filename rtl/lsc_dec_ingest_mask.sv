@@ -37,6 +37,9 @@ module lsc_dec_ingest_mask
   localparam int unsigned BeatW = $clog2(MaskFrameBeats + 1);
   localparam int unsigned RamDepth = Pages * NumWords;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned GroupPages = 8;
+  localparam int unsigned GroupW = $clog2(GroupPages);
+  localparam int unsigned PageGroups = Pages / GroupPages;
 
   typedef enum logic [1:0] {
     MaskSkip,
@@ -44,32 +47,34 @@ module lsc_dec_ingest_mask
     MaskBody
   } mask_state_e;
 
-  mask_state_e                state_q;
-  logic        [   BeatW-1:0] beat_q;
-  logic                       long_q;
-  logic        [SlotIdxW-1:0] fill_slot_q;
-  logic        [SlotIdxW-1:0] free_slot;
-  round_t                     fill_round_q;
-  logic        [   Slots-1:0] kept_q;
-  logic        [   PageW-1:0] fill_page_q;
-  logic        [   PageW-1:0] free_page;
-  logic        [   PageW-1:0] page_q       [Slots];
-  logic        [   Pages-1:0] page_busy_q;
-  logic        [   Pages-1:0] page_taken;
-  logic        [SlotIdxW-1:0] pair_slot;
-  round_t                     round_q      [Slots];
-  logic        [   Slots-1:0] release_hit;
-  logic        [   Slots-1:0] match;
-  logic        [   Slots-1:0] older_q      [Slots];
-  logic        [   Slots-1:0] keep_now;
-  round_t                     round_back   [Slots];
-  logic        [  RoundW-3:0] high_back    [Slots];
-  logic        [   Slots-1:0] next_four;
-  logic                       frame_end;
-  logic                       frame_good;
-  logic                       ram_we;
-  logic        [RamAddrW-1:0] ram_wr_addr;
-  logic        [RamAddrW-1:0] ram_rd_addr;
+  mask_state_e                  state_q;
+  logic        [     BeatW-1:0] beat_q;
+  logic                         long_q;
+  logic        [  SlotIdxW-1:0] fill_slot_q;
+  logic        [  SlotIdxW-1:0] free_slot;
+  round_t                       fill_round_q;
+  logic        [     Slots-1:0] kept_q;
+  logic        [     PageW-1:0] fill_page_q;
+  logic        [     PageW-1:0] free_page;
+  logic        [     PageW-1:0] page_q       [     Slots];
+  logic        [     Pages-1:0] page_busy_q;
+  logic        [     Pages-1:0] page_taken;
+  logic        [PageGroups-1:0] group_free;
+  logic        [    GroupW-1:0] group_pick   [PageGroups];
+  logic        [     Slots-1:0] pair_hit;
+  round_t                       round_q      [     Slots];
+  logic        [     Slots-1:0] release_hit;
+  logic        [     Slots-1:0] match;
+  logic        [     Slots-1:0] older_q      [     Slots];
+  logic        [     Slots-1:0] keep_now;
+  round_t                       round_back   [     Slots];
+  logic        [    RoundW-3:0] high_back    [     Slots];
+  logic        [     Slots-1:0] next_four;
+  logic                         frame_end;
+  logic                         frame_good;
+  logic                         ram_we;
+  logic        [  RamAddrW-1:0] ram_wr_addr;
+  logic        [  RamAddrW-1:0] ram_rd_addr;
 
   // Pick the lowest slot not kept, and the lowest page neither busy nor filling
   always_comb begin
@@ -81,15 +86,25 @@ module lsc_dec_ingest_mask
     end
   end
 
+  // Search the pages in groups of 8, which keeps the priority chains short
   always_comb begin
     page_taken = page_busy_q;
     if (state_q == MaskBody) begin
       page_taken[fill_page_q] = 1'b1;
     end
+    for (int group = 0; group < PageGroups; group++) begin
+      group_free[group] = !(&page_taken[GroupPages*group+:GroupPages]);
+      group_pick[group] = '0;
+      for (int page = GroupPages - 1; page >= 0; page--) begin
+        if (!page_taken[GroupPages*group+page]) begin
+          group_pick[group] = GroupW'(page);
+        end
+      end
+    end
     free_page = '0;
-    for (int page = Pages - 1; page >= 0; page--) begin
-      if (!page_taken[page]) begin
-        free_page = PageW'(page);
+    for (int group = PageGroups - 1; group >= 0; group--) begin
+      if (group_free[group]) begin
+        free_page = {(PageW - GroupW)'(group), group_pick[group]};
       end
     end
   end
@@ -152,19 +167,18 @@ module lsc_dec_ingest_mask
 
   assign drop = frame_end && (!frame_good || kept_count == (MaskKeep + 1)'(MaskKeep));
 
-  // Pair an event frame with the oldest kept frame of its round
+  // Pair an event frame with the oldest kept frame of its round. Take its page
+  // by OR over the one-hot hit, which is a shorter path than a slot index.
   always_comb begin
-    pair_found = 1'b0;
-    pair_slot  = '0;
     for (int slot = 0; slot < Slots; slot++) begin
       match[slot] = kept_q[slot] && round_q[slot] == pair_round;
     end
+    pair_page = '0;
     for (int slot = 0; slot < Slots; slot++) begin
-      if (match[slot] && (match & older_q[slot]) == '0) begin
-        pair_found = 1'b1;
-        pair_slot  = SlotIdxW'(slot);
-      end
+      pair_hit[slot] = match[slot] && (match & older_q[slot]) == '0;
+      pair_page = pair_page | (pair_hit[slot] ? page_q[slot] : '0);
     end
+    pair_found = |pair_hit;
 
     // Release every frame that is not one to four rounds ahead. Compare the
     // event round only for equality, against rounds formed from the kept
@@ -222,7 +236,7 @@ module lsc_dec_ingest_mask
       page_busy_q <= '0;
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
-        if (release_hit[slot] && !(pair_found && pair_slot == SlotIdxW'(slot))) begin
+        if (release_hit[slot] && !pair_hit[slot]) begin
           page_busy_q[page_q[slot]] <= 1'b0;
         end
       end
@@ -242,7 +256,6 @@ module lsc_dec_ingest_mask
     end
   end
 
-  assign pair_page   = page_q[pair_slot];
 
   // Mask words of every page
   assign ram_rd_addr = {rd_page, rd_word};
