@@ -250,6 +250,10 @@ module lsc_dec_tb;
   `include "closure_tests.svh"
   `include "ingest_rule_tests.svh"
   `include "erasure_tests.svh"
+  // Add new tests at the end. Every process takes its random seed in the
+  // order of declaration, so a test placed earlier changes the stimulus of
+  // every test after it.
+  `include "flow_tests.svh"
 
   initial begin
 `ifdef VERILATOR

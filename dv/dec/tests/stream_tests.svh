@@ -283,54 +283,6 @@ end)
   reset_under_traffic(45, 1);
 end)
 
-// Reset with a record and a frame beat offered to stalled outputs and irq
-// high from a malformed frame. The outputs are checked just after rst_n
-// falls, before any edge has sampled it.
-task automatic reset_with_beats_waiting();
-  int tries;
-  surgeries.push_back(make_surgery(0, 'h48, 'h4C, 0, 30, 31));
-  stream_setup(4, 4, 40);
-  reg_write(RegIrqEnable, 32'h1F);
-  plan[4].event_beats = 2;
-  plan[4].event_last  = 1;
-  rec_sink.stall(1'b1);
-  frm_sink.stall(1'b1);
-  stream_plan(0, 24);
-  tries = 0;
-  while (!(rec_tvalid === 1'b1 && frm_tvalid === 1'b1 && irq === 1'b1) && tries < 20000) begin
-    @(posedge clk);
-    tries++;
-  end
-  if (tries == 20000) fail("no record and frame beat waiting with irq high to test the reset with");
-  note("a record and a frame beat wait and irq is high, resetting the decoder");
-  @(negedge clk);
-  rst_n = 1'b0;
-  model_reset();
-  #1;
-  if (rec_tvalid !== 1'b0) fail("rec_tvalid is not low in the first cycle with rst_n low");
-  if (frm_tvalid !== 1'b0) fail("frm_tvalid is not low in the first cycle with rst_n low");
-  if (ev_tready !== 1'b0) fail("ev_tready is not low in the first cycle with rst_n low");
-  if (pready !== 1'b0 || pslverr !== 1'b0)
-    fail("pready or pslverr is not low in the first cycle with rst_n low");
-  if (irq !== 1'b0) fail("irq is not low in the first cycle with rst_n low");
-  repeat (2) @(negedge clk);
-  rst_n = 1'b1;
-  rec_sink.stall(1'b0);
-  frm_sink.stall(1'b0);
-  wait_cycles(256);
-  if (rec_sink.taken != 0 || frm_sink.taken != 0)
-    fail($sformatf(
-         "%0d records and %0d frame beats came out of queues that the reset emptied",
-         rec_sink.taken,
-         frm_sink.taken
-         ));
-endtask
-
-`LSC_DEC_TEST("reset_with_beats_waiting",
-              begin
-  reset_with_beats_waiting();
-end)
-
 // An event frame with no kept mask frame of its round still releases every
 // kept mask frame outside its next four rounds, so two kept frames of earlier
 // rounds leave their event frames without a mask
