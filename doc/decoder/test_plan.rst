@@ -67,8 +67,9 @@ Checks in every test
    * - A record or frame beat that is offered stays offered and unchanged
        until it is taken
      - Ports (stream handshake)
-   * - ``ev_tready``, ``rec_tvalid``, ``frm_tvalid``, ``pready`` and ``irq``
-       are low in reset and in the cycle that leaves it, and known outside it
+   * - ``ev_tready``, ``rec_tvalid``, ``frm_tvalid``, ``pready``,
+       ``pslverr`` and ``irq`` are low in reset, from its first cycle, and in
+       the cycle that leaves it, and known outside it
      - Reset
    * - ``ev_tready`` stays high inside an event frame, so that the input
        holds off a header only
@@ -206,6 +207,14 @@ Tests
      - Record and frame outputs held off until the layer store fills and
        ``ev_tready`` falls, with the mask stream running on
      - Flow control
+   * - ``decoder_header_hold``
+     - 24 two-beat malformed frames back to back with no mask frame, 8 whole
+       frames each after its mask frame while the short ones are still being
+       stored, 12 two-beat frames each after its mask frame, then whole frames
+       every round. Fewer than 64 frames are sent in all, so ``ev_tready``
+       must never hold a header, and ``CNT_MALFORMED`` reads 36 and
+       ``CNT_NO_MASK`` 24.
+     - Flow control, Event frames
    * - ``stress_random``
      - Merges and splits over three seams, errors, erased words, lost rounds,
        missing mask frames, a session change, ``CTRL.FLUSH``, a short frame,
@@ -217,6 +226,12 @@ Tests
        shows a window running, then a register read, a mask beat, an event
        beat and both ready lines in the first cycle after it, and the graph
        written again under traffic
+     - Reset
+   * - ``reset_with_beats_waiting``
+     - A reset of the decoder alone while a record and a frame beat wait at
+       stalled outputs and ``irq`` is high. Every handshake output and
+       ``irq`` must be low just after ``rst_n`` falls, before an edge has
+       sampled it, and no beat may come out after the reset
      - Reset
    * - ``record_latency``, ``record_latency_c15_b15``,
        ``record_latency_c16_b16``, ``record_latency_c1_b0``
