@@ -4,7 +4,9 @@ module lsc_dec_ingest_mask
   import lsc_dec_pkg::*;
 #(
     parameter int unsigned Slots = 8,
-    localparam int unsigned SlotIdxW = $clog2(Slots)
+    parameter int unsigned Pages = 128,
+    localparam int unsigned SlotIdxW = $clog2(Slots),
+    localparam int unsigned PageW = $clog2(Pages)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,26 +17,29 @@ module lsc_dec_ingest_mask
     input logic                mask_last,
 
     // Pairing with a completed event frame
-    input  logic                  pair_valid,
-    input  round_t                pair_round,
-    output logic                  pair_found,
-    output logic   [SlotIdxW-1:0] pair_slot,
+    input  logic               pair_valid,
+    input  round_t             pair_round,
+    output logic               pair_found,
+    output logic   [PageW-1:0] pair_page,
 
-    // Slot read by the layer pipeline, freed once its last word is read
-    input  logic                     done_valid,
-    input  logic      [SlotIdxW-1:0] done_slot,
-    input  logic                     rd_en,
-    input  logic      [SlotIdxW-1:0] rd_slot,
-    input  word_idx_t                rd_word,
-    output word_t                    rd_data,
+    // Page read by the layer pipeline, freed once its last word is read
+    input  logic                  done_valid,
+    input  logic      [PageW-1:0] done_page,
+    input  logic                  rd_en,
+    input  logic      [PageW-1:0] rd_page,
+    input  word_idx_t             rd_word,
+    output word_t                 rd_data,
 
     output logic              drop,
     output logic [MaskKeep:0] kept_count
 );
 
   localparam int unsigned BeatW = $clog2(MaskFrameBeats + 1);
-  localparam int unsigned RamDepth = Slots * NumWords;
+  localparam int unsigned RamDepth = Pages * NumWords;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned GroupPages = 8;
+  localparam int unsigned GroupW = $clog2(GroupPages);
+  localparam int unsigned PageGroups = Pages / GroupPages;
 
   typedef enum logic [1:0] {
     MaskSkip,
@@ -42,34 +47,64 @@ module lsc_dec_ingest_mask
     MaskBody
   } mask_state_e;
 
-  mask_state_e                state_q;
-  logic        [   BeatW-1:0] beat_q;
-  logic                       long_q;
-  logic        [SlotIdxW-1:0] fill_slot_q;
-  logic        [SlotIdxW-1:0] free_slot;
-  round_t                     fill_round_q;
-  logic        [   Slots-1:0] kept_q;
-  logic        [   Slots-1:0] busy_q;
-  round_t                     round_q      [Slots];
-  logic        [   Slots-1:0] release_hit;
-  logic        [   Slots-1:0] match;
-  logic        [   Slots-1:0] older_q      [Slots];
-  logic        [   Slots-1:0] keep_now;
-  round_t                     round_back   [Slots];
-  logic        [  RoundW-3:0] high_back    [Slots];
-  logic        [   Slots-1:0] next_four;
-  logic                       frame_end;
-  logic                       frame_good;
-  logic                       ram_we;
-  logic        [RamAddrW-1:0] ram_wr_addr;
-  logic        [RamAddrW-1:0] ram_rd_addr;
+  mask_state_e                  state_q;
+  logic        [     BeatW-1:0] beat_q;
+  logic                         long_q;
+  logic        [  SlotIdxW-1:0] fill_slot_q;
+  logic        [  SlotIdxW-1:0] free_slot;
+  round_t                       fill_round_q;
+  logic        [     Slots-1:0] kept_q;
+  logic        [     PageW-1:0] fill_page_q;
+  logic        [     PageW-1:0] free_page;
+  logic        [     PageW-1:0] page_q       [     Slots];
+  logic        [     Pages-1:0] page_busy_q;
+  logic        [     Pages-1:0] page_taken;
+  logic        [PageGroups-1:0] group_free;
+  logic        [    GroupW-1:0] group_pick   [PageGroups];
+  logic        [     Slots-1:0] pair_hit;
+  round_t                       round_q      [     Slots];
+  logic        [     Slots-1:0] release_hit;
+  logic        [     Slots-1:0] match;
+  logic        [     Slots-1:0] older_q      [     Slots];
+  logic        [     Slots-1:0] keep_now;
+  round_t                       round_back   [     Slots];
+  logic        [    RoundW-3:0] high_back    [     Slots];
+  logic        [     Slots-1:0] next_four;
+  logic                         frame_end;
+  logic                         frame_good;
+  logic                         ram_we;
+  logic        [  RamAddrW-1:0] ram_wr_addr;
+  logic        [  RamAddrW-1:0] ram_rd_addr;
 
-  // Pick the lowest slot neither kept nor waiting to be read
+  // Pick the lowest slot not kept, and the lowest page neither busy nor filling
   always_comb begin
     free_slot = '0;
     for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (!kept_q[slot] && !busy_q[slot]) begin
+      if (!kept_q[slot]) begin
         free_slot = SlotIdxW'(slot);
+      end
+    end
+  end
+
+  // Search the pages in groups of 8, which keeps the priority chains short
+  always_comb begin
+    page_taken = page_busy_q;
+    if (state_q == MaskBody) begin
+      page_taken[fill_page_q] = 1'b1;
+    end
+    for (int group = 0; group < PageGroups; group++) begin
+      group_free[group] = !(&page_taken[GroupPages*group+:GroupPages]);
+      group_pick[group] = '0;
+      for (int page = GroupPages - 1; page >= 0; page--) begin
+        if (!page_taken[GroupPages*group+page]) begin
+          group_pick[group] = GroupW'(page);
+        end
+      end
+    end
+    free_page = '0;
+    for (int group = PageGroups - 1; group >= 0; group--) begin
+      if (group_free[group]) begin
+        free_page = {(PageW - GroupW)'(group), group_pick[group]};
       end
     end
   end
@@ -87,7 +122,7 @@ module lsc_dec_ingest_mask
   assign frame_good = frame_end && state_q == MaskBody && !long_q
       && beat_q == BeatW'(MaskFrameBeats - 1);
   assign ram_we = mask_valid && state_q == MaskBody && !long_q;
-  assign ram_wr_addr = {fill_slot_q, word_idx_t'(beat_q - BeatW'(1))};
+  assign ram_wr_addr = {fill_page_q, word_idx_t'(beat_q - BeatW'(1))};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,29 +156,29 @@ module lsc_dec_ingest_mask
     end
   end
 
-  // Take the slot and round at the header
+  // Take the slot, page and round at the header
   always_ff @(posedge clk) begin
     if (mask_valid && state_q == MaskHeader) begin
       fill_slot_q  <= free_slot;
+      fill_page_q  <= free_page;
       fill_round_q <= mask_data[RoundW-1:0];
     end
   end
 
   assign drop = frame_end && (!frame_good || kept_count == (MaskKeep + 1)'(MaskKeep));
 
-  // Pair an event frame with the oldest kept frame of its round
+  // Pair an event frame with the oldest kept frame of its round. Take its page
+  // by OR over the one-hot hit, which is a shorter path than a slot index.
   always_comb begin
-    pair_found = 1'b0;
-    pair_slot  = '0;
     for (int slot = 0; slot < Slots; slot++) begin
       match[slot] = kept_q[slot] && round_q[slot] == pair_round;
     end
+    pair_page = '0;
     for (int slot = 0; slot < Slots; slot++) begin
-      if (match[slot] && (match & older_q[slot]) == '0) begin
-        pair_found = 1'b1;
-        pair_slot  = SlotIdxW'(slot);
-      end
+      pair_hit[slot] = match[slot] && (match & older_q[slot]) == '0;
+      pair_page = pair_page | (pair_hit[slot] ? page_q[slot] : '0);
     end
+    pair_found = |pair_hit;
 
     // Release every frame that is not one to four rounds ahead. Compare the
     // event round only for equality, against rounds formed from the kept
@@ -178,11 +213,10 @@ module lsc_dec_ingest_mask
     end
   end
 
-  // Keep, release and protect slots
+  // Keep and release slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kept_q <= '0;
-      busy_q <= '0;
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
         if (release_hit[slot]) begin
@@ -190,11 +224,27 @@ module lsc_dec_ingest_mask
         end else if (keep_now[slot]) begin
           kept_q[slot] <= 1'b1;
         end
-        if (pair_valid && pair_found && pair_slot == SlotIdxW'(slot)) begin
-          busy_q[slot] <= 1'b1;
-        end else if (done_valid && done_slot == SlotIdxW'(slot)) begin
-          busy_q[slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Keep a page busy from its frame's keep to the last read of a paired frame.
+  // A paired frame leaves its slot at once, so up to 64 frames waiting in the
+  // layer pipeline hold pages, and 128 pages cover them and the kept frames.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      page_busy_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (release_hit[slot] && !pair_hit[slot]) begin
+          page_busy_q[page_q[slot]] <= 1'b0;
         end
+      end
+      if (done_valid) begin
+        page_busy_q[done_page] <= 1'b0;
+      end
+      if (|keep_now) begin
+        page_busy_q[fill_page_q] <= 1'b1;
       end
     end
   end
@@ -202,11 +252,13 @@ module lsc_dec_ingest_mask
   always_ff @(posedge clk) begin
     if (frame_good && !drop) begin
       round_q[fill_slot_q] <= fill_round_q;
+      page_q[fill_slot_q]  <= fill_page_q;
     end
   end
 
-  // Mask words of every slot
-  assign ram_rd_addr = {rd_slot, rd_word};
+
+  // Mask words of every page
+  assign ram_rd_addr = {rd_page, rd_word};
 
   lsc_dec_ram_1r1w #(
       .Depth(RamDepth),
