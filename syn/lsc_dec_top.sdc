@@ -7,13 +7,26 @@ set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 # Port budgets
-# The controller, the sequencer and the host launch and capture on clk too.
-# Each side of a port gets 30% of the period for its own logic, and the
-# fastest register outside is taken to need 0.6 ns from the clock edge.
+# The host is taken to leave 70% of the period to the block at each port, and
+# its fastest register to need 0.6 ns from the clock edge.
 set input_max [expr {0.30 * $clock_period}]
 set input_min 0.60
 set output_max [expr {0.30 * $clock_period}]
 set output_min -0.10
+
+# Ports that meet the controller, which has the same budgets.
+# Together the two sides' budgets fill one period less the setup uncertainty.
+# The driving side gets the larger share, because a valid or data output is
+# forced low from rst_n in the first cycle of reset and so carries the reset
+# input's own budget as well. The input minimum is the 0.1 ns hold that the
+# other block's output minimum guarantees.
+set peer_output_budget 8.75
+set peer_input_budget [expr {$clock_period - 0.25 - $peer_output_budget}]
+set peer_output_max [expr {$clock_period - $peer_output_budget}]
+set peer_input_max [expr {$clock_period - $peer_input_budget}]
+set peer_input_min 0.10
+set peer_inputs [get_ports {mask_valid mask_data* mask_last ev_tvalid ev_tdata* ev_tlast rec_tready}]
+set peer_outputs [get_ports {ev_tready rec_tvalid rec_tdata*}]
 
 # Inputs
 # The synchronous reset rst_n is timed like any data input, with no false path.
@@ -22,9 +35,12 @@ set output_min -0.10
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
+set_input_delay -clock clk -max $peer_input_max $peer_inputs
+set_input_delay -clock clk -min $peer_input_min $peer_inputs
 
 # Outputs
 # The minimum output delay is negative because it stands for the hold time of
 # the receiving register, which the block's clock-to-output delay must cover.
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
+set_output_delay -clock clk -max $peer_output_max $peer_outputs
