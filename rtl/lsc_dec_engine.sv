@@ -171,7 +171,6 @@ module lsc_dec_engine
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (peel_start),
-      .layers       (layers_q),
       .commit_layers(commit_q),
       .bank_valid_of(bank_valid_of_q),
       .bank_of      (bank_of_q),

@@ -115,6 +115,12 @@ package lsc_dec_engine_pkg;
     return exists && (zero_weight || sum >= {1'b0, GrownFull});
   endfunction
 
+  // Rank of a boundary edge in the choice of a cluster's root edge, where the
+  // boundary edge goes before the time edge up in the top layer
+  function automatic edge_t boundary_rank(edge_t number, logic top);
+    return (top && number == EdgeUp) ? edge_t'(NumEdges) : number;
+  endfunction
+
   function automatic vram_addr_t vram_addr(vertex_t vertex);
     return vram_addr_t'(vertex >> LaneW);
   endfunction

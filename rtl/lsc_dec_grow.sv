@@ -98,7 +98,12 @@ module lsc_dec_grow
   vert_state_t                     walk_state;
   vertex_t                         other_vertex_q;
   cluster_t                        other_cluster_q;
+  logic           [  NumEdges-1:0] full;
   logic           [  NumEdges-1:0] pending;
+  logic                            top_vertex;
+  logic                            bnd_first;
+  edge_t                           own_rank;
+  edge_t                           root_rank;
   edge_t                           next_edge;
   logic                            next_to_vertex;
   logic                            next_member;
@@ -174,16 +179,30 @@ module lsc_dec_grow
   assign walk_state = vstate.rdata[vram_lane(vertex_q)];
   assign unused_walk = ^{walk_state.member, walk_state.reached, walk_state.parity};
 
+  // Rank the member's boundary edge against the cluster's root edge
+  assign top_vertex = win_count_t'(vertex_q.offset) + 1'b1 == layers;
+  assign own_rank = boundary_rank(edge_q, top_vertex);
+  assign root_rank = boundary_rank(entry_a_q.bnd_edge, top_vertex);
+  assign bnd_first = !entry_a_q.bnd_valid ||
+      {vertex_q, own_rank} < {entry_a_q.bnd_member, root_rank};
+
   // Next full edge that needs closing, at most one boundary edge a visit
   always_comb begin
     for (int e = 0; e < NumEdges; e++) begin
-      pending[e] = edge_t'(e) >= edge_q && (fetch.edges[e].to_vertex || !bnd_seen_q) && edge_full(
+      full[e] = edge_full(
         fetch.edges[e].exists,
         fetch.edges[e].zero_weight,
         fetch.edges[e].to_vertex,
         fetch.edges[e].other_state.grown,
         fetch.state.grown
       );
+      pending[e] = edge_t'(e) >= edge_q && (fetch.edges[e].to_vertex || !bnd_seen_q) && full[e];
+    end
+
+    // Skip the edge up from the top layer while the boundary edge is full,
+    // because that one ranks first there and closes the same boundary
+    if (top_vertex && full[EdgeBoundary]) begin
+      pending[EdgeUp] = 1'b0;
     end
     next_edge = '0;
     next_to_vertex = 1'b0;
@@ -674,8 +693,7 @@ module lsc_dec_grow
         ctab.we = 1'b1;
         ctab.addr = root_a_q;
         updated.touches = 1'b1;
-        if (!entry_a_q.bnd_valid ||
-            {vertex_q, edge_q} < {entry_a_q.bnd_member, entry_a_q.bnd_edge}) begin
+        if (bnd_first) begin
           updated.bnd_valid  = 1'b1;
           updated.bnd_member = vertex_q;
           updated.bnd_edge   = edge_q;

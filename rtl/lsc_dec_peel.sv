@@ -7,7 +7,6 @@ module lsc_dec_peel
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           start,
-    input  win_count_t                     layers,
     input  win_count_t                     commit_layers,
     input  logic           [MaxWindow-1:0] bank_valid_of,
     input  logic           [MaxWindow-1:0] bank_of,
@@ -114,16 +113,16 @@ module lsc_dec_peel
   assign spatial = node_q.edge_num < edge_t'(NumNeighbors);
   assign other_slot = own_entry_q.neighbor[node_q.edge_num[1:0]].slot;
 
-  // Time edge from the last committed layer up to a detector
+  // Carry every time edge up from the last committed layer
+  // This includes an edge that leads to the boundary here, as the edge up from
+  // the top layer with B = 0 does. The next window applies a carried bit only
+  // where its first layer has a detector.
   always_comb begin
     carry_edge = 1'b0;
-    if (commit_layers < layers) begin
-      if (node_q.edge_num == EdgeDown) begin
-        carry_edge = win_count_t'(node_q.owner.offset) == commit_layers;
-      end else if (node_q.edge_num == EdgeUp) begin
-        carry_edge = node_q.from_vertex &&
-            win_count_t'(node_q.owner.offset) + 1'b1 == commit_layers;
-      end
+    if (node_q.edge_num == EdgeDown) begin
+      carry_edge = win_count_t'(node_q.owner.offset) == commit_layers;
+    end else if (node_q.edge_num == EdgeUp) begin
+      carry_edge = win_count_t'(node_q.owner.offset) + 1'b1 == commit_layers;
     end
   end
 

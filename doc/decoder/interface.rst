@@ -493,7 +493,10 @@ For every cluster, a spanning tree over its full edges is built breadth-first:
 
 * A cluster that touches the boundary starts at its member of the smallest
   index that has a full edge to the boundary. The first such edge in edge
-  order joins that member to the boundary, which is the root.
+  order joins that member to the boundary, which is the root. For a member in
+  the top layer, the boundary edge (number 6) comes before the time edge up
+  (number 5) in this order, so with ``B = 0`` a lone defect in the top layer
+  on a slot with ``BND`` set is taken as an error on its boundary edge.
 * Another cluster starts at its member of the smallest index, which is the
   root.
 * From each vertex taken from the queue, its edges are examined in edge order
@@ -516,9 +519,11 @@ window starts ``C`` layers after the one before it, with the ``C`` that the
 window before it used. A window starts once layer ``top`` is stored. Corrections on edges whose lower end is in layers ``t`` to
 ``t + C - 1`` are committed (the lower end of a time edge is its lower layer,
 and a spatial or boundary edge of vertex ``(s, r)`` lies in layer ``r``). A
-committed time edge from layer ``t + C - 1`` up to a detector ``(s, t + C)``
-flips the defect value of that detector for the next window (a carried
-defect). Nothing else of the window is kept. ``C`` and ``B`` are read from
+committed time edge up from ``(s, t + C - 1)`` flips the defect value of
+``(s, t + C)`` for the next window when that vertex is a detector (a carried
+defect). This also holds with ``B = 0``, where the edge leads to the boundary
+in its own window because ``t + C - 1`` is the top layer. Nothing else of the
+window is kept. ``C`` and ``B`` are read from
 ``CTRL`` when a window starts.
 
 A flush decodes what is stored with an open top: the stored layers from ``t``

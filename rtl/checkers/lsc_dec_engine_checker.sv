@@ -13,7 +13,6 @@ module lsc_dec_engine_checker
     input logic               win_done,
     input logic               win_overflow,
     input logic               idle,
-    input win_count_t         layers,
     input win_count_t         commit_layers,
     input logic               corr_valid,
     input logic               corr_ready,
@@ -101,8 +100,7 @@ module lsc_dec_engine_checker
   else $error("dec engine: correction edge outside the committed layers");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      corr_valid && corr_carry_valid |->
-      commit_layers < layers && corr_layer == commit_layers - 1'b1)
+      corr_valid && corr_carry_valid |-> corr_layer == commit_layers - 1'b1)
   else $error("dec engine: carried defect from a layer other than the last committed");
 
   // Shared ports
@@ -157,7 +155,6 @@ bind lsc_dec_engine lsc_dec_engine_checker u_checker (
     .win_done(win.done),
     .win_overflow(win.overflow),
     .idle(state_q == StIdle || state_q == StInit),
-    .layers(layers_q),
     .commit_layers(commit_q),
     .corr_valid(corr.valid),
     .corr_ready(corr.ready),

@@ -712,7 +712,8 @@ package lsc_dec_model_pkg;
         if (done_cluster.exists(root)) continue;
         done_cluster[root] = 1;
 
-        // Start: the lowest member with a full boundary edge, or the lowest member
+        // Start: the lowest member with a full boundary edge, or the lowest member.
+        // In the top layer the boundary edge (6) is tried before the edge up (5).
         start = v;
         start_edge = -1;
         if (cluster_touch[root]) begin
@@ -721,8 +722,10 @@ package lsc_dec_model_pkg;
             int u;
             u = cluster_members[root][m];
             if (start >= 0) break;
-            for (int e = 0; e < NumEdges; e++) begin
-              int key, weight, other;
+            for (int k = 0; k < NumEdges; k++) begin
+              int e, key, weight, other;
+              e = k;
+              if (u / NumSlots == win_layers - 1 && k >= 5) e = 11 - k;
               if (!vertex_edge(u / NumSlots, u % NumSlots, e, key, weight, other)) continue;
               edge_ops++;
               if (other < 0 && edge_full(key, weight)) begin
@@ -845,10 +848,7 @@ package lsc_dec_model_pkg;
           if (corrections[i].layer >= commit_layers) continue;
           label = edge_label(corrections[i]);
           if (label.present) flips[label.obs] ^= 1'b1;
-          if (corrections[i].kind == EdgeTime && corrections[i].layer == commit_layers - 1 &&
-              commit_layers < win_layers && is_detector(
-                  commit_layers, corrections[i].slot
-              ))
+          if (corrections[i].kind == EdgeTime && corrections[i].layer == commit_layers - 1)
             next_carry[corrections[i].slot] ^= 1'b1;
         end
       frames.push_back(make_frame_beat(store[commit_layers-1].round, flips));

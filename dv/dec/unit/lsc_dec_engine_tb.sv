@@ -388,7 +388,7 @@ module lsc_dec_engine_tb;
   endfunction
 
   // Beat of a committed edge owned by vertex v
-  function automatic void ref_emit(int v, int e, bit to_vertex);
+  function automatic void ref_emit(int v, int e);
     int o, s, lower, n;
     bit sbv, cv;
     int sb;
@@ -417,10 +417,8 @@ module lsc_dec_engine_tb;
     end else if (e == 6) begin
       label = entries[bank_of[o]][s].bnd_label;
     end
-    if (commit_layers < layers) begin
-      if (e == 4 && o == commit_layers) cv = 1'b1;
-      if (e == 5 && o + 1 == commit_layers && to_vertex) cv = 1'b1;
-    end
+    if (e == 4 && o == commit_layers) cv = 1'b1;
+    if (e == 5 && o + 1 == commit_layers) cv = 1'b1;
     expected.push_back(
         pack_beat(lower, bvalid[lower], entries[bank_of[lower]][s].seam, sbv, sb, label, cv, s));
   endfunction
@@ -508,8 +506,12 @@ module lsc_dec_engine_tb;
         foreach (members[c][k]) begin
           int v;
           v = members[c][k];
-          for (int e = 0; e < NumEdges; e++) begin
+
+          // Try the boundary edge before the edge up in the top layer
+          for (int n = 0; n < NumEdges; n++) begin
             ref_edge_t r;
+            int e;
+            e = v / NumSlots == layers - 1 && n >= 5 ? 11 - n : n;
             r = ref_edge(v, e);
             if (ref_full(r) && r.other < 0 && (root < 0 || v < root)) begin
               root = v;
@@ -554,10 +556,10 @@ module lsc_dec_engine_tb;
         v = order[k];
         if (!parity[v]) continue;
         if (parent_v[v] >= 0) begin
-          ref_emit(parent_v[v], parent_e[v], 1'b1);
+          ref_emit(parent_v[v], parent_e[v]);
           parity[parent_v[v]] ^= 1'b1;
         end else if (parent_e[v] >= 0) begin
-          ref_emit(v, parent_e[v], 1'b0);
+          ref_emit(v, parent_e[v]);
         end else begin
           $error("reference: odd root in a cluster off the boundary");
         end
