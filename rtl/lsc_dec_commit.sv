@@ -44,6 +44,7 @@ module lsc_dec_commit
     logic     valid;
     op_id_t   id;
     seam_t    seam;
+    logic     bank_valid;
     session_t session;
   } slot_op_t;
 
@@ -265,6 +266,7 @@ module lsc_dec_commit
             valid: lrd.meta.ops[c].valid,
             id: lrd.meta.ops[c].id,
             seam: optab.entry[c].seam,
+            bank_valid: lrd.meta.bank_valid,
             session: lrd.meta.session
         };
       end
@@ -348,16 +350,19 @@ module lsc_dec_commit
 
   // Walk the records in layer and context order
   slot_op_t rec_op;
+  logic rec_not_decoded;
   logic rec_flip;
 
-  assign rec_op   = ops_q[rec_offset_q][rec_ctx_q];
-  assign rec_flip = rec_op.seam != '0 && !overflow_q && flips_q[rec_offset_q][rec_ctx_q];
+  assign rec_op = ops_q[rec_offset_q][rec_ctx_q];
+  assign rec_not_decoded = rec_op.seam == '0 || !rec_op.bank_valid || overflow_q;
+  assign rec_flip = !rec_not_decoded && flips_q[rec_offset_q][rec_ctx_q];
   assign rec_push = state_q == StRecords && rec_op.valid;
   always_comb begin
     rec_push_data = '0;
     rec_push_data[OpIdW-1:0] = rec_op.id;
     rec_push_data[RecFinalBit] = 1'b1;
     rec_push_data[RecFlipBit] = rec_flip;
+    rec_push_data[RecNotDecodedBit] = rec_not_decoded;
     rec_push_data[RecSessionLsb+:SessionW] = rec_op.session;
   end
 

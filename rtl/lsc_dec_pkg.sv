@@ -126,6 +126,7 @@ package lsc_dec_pkg;
   // Correction record fields
   localparam int unsigned RecFinalBit = 8;
   localparam int unsigned RecFlipBit = 9;
+  localparam int unsigned RecNotDecodedBit = 12;
   localparam int unsigned RecSessionLsb = 16;
 
   // Interrupt causes

@@ -37,6 +37,11 @@ module lsc_dec_commit_checker
   assert property (@(posedge clk) disable iff (!rst_n) rec_tvalid |-> rec_tdata[RecFinalBit])
   else $error("dec commit: record without the final flag");
 
+  // Send no flip in a record that was not decoded
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_tvalid && rec_tdata[RecNotDecodedBit] |-> !rec_tdata[RecFlipBit])
+  else $error("dec commit: flip in a record that was not decoded");
+
   // Keep outputs quiet in reset
   assert property (@(posedge clk) !rst_n |=> !rec_tvalid && !frm_tvalid)
   else $error("dec commit: output valid in the cycle after reset");
@@ -58,6 +63,10 @@ module lsc_dec_commit_checker
 
   c_frame_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) frm_tvalid && !frm_tready);
+
+  c_record_not_decoded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_tvalid && rec_tready && rec_tdata[RecNotDecodedBit]);
 
   c_window_released :
   cover property (@(posedge clk) disable iff (!rst_n) release_valid);
