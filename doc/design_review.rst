@@ -346,9 +346,15 @@ reason.
        boundary and carries nothing, so a wrong result at the window edge
        leaves a lone defect in the next window that can flip the frame.
      - serious
-     - Not fixed yet. The fix carries every committed time edge up from the
-       last committed layer that is not the last before a flush.
-     - known issue ``decoder_carry_b0``
+     - Every committed time edge up from the last committed layer is
+       carried, and a flush clears the carry. In the top layer the boundary
+       edge ranks before the edge up as a cluster's root edge, so with
+       ``C = 1`` a defect on a boundary slot is not carried from window to
+       window. A measurement error in the top layer on a slot with ``BND``
+       set is then taken as an error on its boundary edge, which flips the
+       record of an operation on that slot in the next round. Without buffer
+       layers nothing tells the two apart.
+     - ``decoder_carry_b0``, known issue ``decoder_b0_boundary_seam``
    * - D12
      - The controller is reset twice under traffic and four stale mask frames
        of rounds that never come fill the keep, so every later frame is
@@ -363,10 +369,14 @@ reason.
        so outcomes and frame flips are wrong meanwhile and records of
        dropped layers never come.
      - serious
-     - Not fixed yet. The interface states what a reset clears. The fix
-       keeps the operation table and lets a swap validate a bank from its
-       RAM after a reset.
-     - known issue ``decoder_reset_blind``
+     - The interface states what a reset clears. A record of an operation
+       whose table seam is 0, whose layer recorded no active bank or whose
+       window was over capacity has the not-decoded bit set, and the
+       controller commits it as unreliable. The controller's record timeout
+       ends the operations of the layers that the reset dropped. Not fixed
+       yet for the frame: a window with no bank sends its beat with no flip
+       and nothing marks it.
+     - ``records_not_decoded``, known issue ``decoder_reset_blind``
    * - D14
      - Two lost rounds in a window of four distance-15 patches give over
        1,024 defects with no physical error, so the window commits nothing.

@@ -270,6 +270,25 @@ without its fix.
    * - An erased word zeroes both time edges of its vertex
      - ``erased_word_edge_up``
      - Records and frame equal to the model next to erased words
+   * - With ``B = 0`` a committed time edge up from the top layer carries
+       nothing
+     - ``decoder_carry_b0``, seeds 1 to 6 for ``C`` = 1 to 6
+     - Two repetition codes (distance 7 and 5, the first slot of each with a
+       labelled boundary edge, an operation on one inner slot of each every
+       round) with one data or measurement error per code in any 2C rounds,
+       half of them in a window's top layer. Every record and the XOR of the
+       frame beats equal the truth. Rounds are 384 cycles apart, so that the
+       one-layer windows keep up
+   * - With ``B = 0`` a measurement error in the top layer on a slot with a
+       boundary edge is taken as an error on that edge
+     - ``decoder_b0_boundary_seam``, seeds 1 to 6 for ``C`` = 1 to 6
+     - As ``decoder_carry_b0``, with each operation on the slot of its code's
+       labelled end. It fails on records and stays in as a known issue
+   * - Records of operations that were not decoded look like decoded ones
+     - ``records_not_decoded``
+     - Bit 12 set and no flip in the records of a layer stored before a bank
+       is active, of an operation with seam 0 and of the two windows over
+       capacity, and clear in two decoded records
 
 Ingest rules
 ============

@@ -167,3 +167,188 @@ end)
   finish_run();
   compare_truth(0);
 end)
+
+// Two repetition codes with B = 0 and C from 1 to 6, chosen by the seed
+localparam int RepetitionBase[2] = '{0, 64};
+localparam int RepetitionDistance[2] = '{7, 5};
+
+// Write a repetition code of distance d from slot base: slots base to
+// base + d - 2, a labelled boundary edge on the first slot and a plain one on
+// the last. The slot seam_slot carries seam number code + 1.
+task automatic add_repetition_code(int code, int distance, int base, int seam_slot);
+  for (int qubit = 0; qubit < distance; qubit++) begin
+    mechanism_t mechanism;
+    mechanism.patch = code;
+    mechanism.seam  = -1;
+    mechanism.label = '0;
+    if (qubit == 0) begin
+      mechanism.slot_a  = base;
+      mechanism.slot_b  = 0;
+      mechanism.spatial = 1'b0;
+      mechanism.label   = label_t'({1'b1, 4'(2 * code)});
+    end else if (qubit == distance - 1) begin
+      mechanism.slot_a  = base + distance - 2;
+      mechanism.slot_b  = 0;
+      mechanism.spatial = 1'b0;
+    end else begin
+      mechanism.slot_a  = base + qubit - 1;
+      mechanism.slot_b  = base + qubit;
+      mechanism.spatial = 1'b1;
+    end
+    graph.mechanisms.push_back(mechanism);
+  end
+  for (int slot = base; slot < base + distance - 1; slot++) graph.used[slot] = 1'b1;
+  graph.slot_seam[seam_slot] = code + 1;
+endtask
+
+// Mechanisms of one code, the labelled end first
+function automatic void code_mechanisms(int code, ref int found[$]);
+  found.delete();
+  foreach (graph.mechanisms[index])
+  if (graph.mechanisms[index].patch == code) found.push_back(index);
+endfunction
+
+task automatic carry_b0_run(int commit, int rounds, int seam_slots[2]);
+  round_t first_round;
+  slot_vec_t mask;
+  int next_error[2];
+  int tops;
+  first_round = 16'h0200;
+  graph = new();
+  foreach (RepetitionBase[code])
+    add_repetition_code(code, RepetitionDistance[code], RepetitionBase[code], seam_slots[code]);
+  graph.build();
+  errors = new(graph, seed);
+  mask   = '0;
+  foreach (RepetitionBase[code])
+    for (int slot = 0; slot < RepetitionDistance[code] - 1; slot++)
+      mask[RepetitionBase[code]+slot] = 1'b1;
+  note($sformatf("repetition codes of distance 7 and 5, C %0d, B 0, %0d rounds", commit, rounds));
+  set_ctrl(commit, 0);
+  load_graph(0);
+  swap_graph(0, first_round);
+  set_op(10, 1, 1'b0);
+  set_op(11, 2, 1'b0);
+
+  // Draw at most one error per code in any 2C rounds, half of them in the
+  // top layer of a window. The decoder drops the first event frame after
+  // reset, so the first window starts at step 1 and its top is step C.
+  tops = 0;
+  foreach (next_error[code]) next_error[code] = 2 + $urandom_range(commit);
+  for (int step = 0; step < rounds; step++) begin
+    round_plan_t entry;
+    errors.start_round(first_round + round_t'(step), session, mask);
+    if (step > 0) begin
+      errors.list_op(0, 8'd10, 1, 1'b0);
+      errors.list_op(1, 8'd11, 2, 1'b0);
+    end
+    foreach (next_error[code]) begin
+      if (step != next_error[code] || step >= rounds - 2 * commit) continue;
+      if (step % commit == 0) tops++;
+      if ($urandom_range(1)) begin
+        int found[$];
+        int pick;
+        code_mechanisms(code, found);
+        pick = $urandom_range(2) == 0 ? found[0] : found[$urandom_range(found.size()-1)];
+        errors.data_error(pick);
+      end else begin
+        errors.measurement_error(RepetitionBase[code] + $urandom_range(RepetitionDistance[code] - 2
+                                 ));
+      end
+      next_error[code] = step + 2 * commit + $urandom_range(commit);
+      if ($urandom_range(1)) next_error[code] += (commit - next_error[code] % commit) % commit;
+    end
+    errors.finish_round(entry.mask, entry.frame);
+    entry.send_mask   = 1'b1;
+    entry.send_event  = 1'b1;
+    entry.event_beats = EventFrameBeats;
+    entry.event_last  = EventFrameBeats - 1;
+    entry.flush_after = 1'b0;
+    plan.push_back(entry);
+  end
+  note($sformatf(
+       "%0d errors placed, %0d of them in the top layer of a window", errors.injected, tops));
+  stream_plan();
+  finish_run();
+  compare_truth(1);
+endtask
+
+`LSC_DEC_TEST("decoder_carry_b0",
+              begin
+  // Space the rounds so that the windows of C = 1 keep up, because a
+  // backlog would drop mask frames and erase whole layers
+  max_cycles = 1_000_000;
+  round_cycles = 384;
+  carry_b0_run(1 + (seed - 1) % 6, 160, '{2, 65});
+end)
+
+// The same with each operation on the slot of the labelled end
+`LSC_DEC_TEST("decoder_b0_boundary_seam",
+              begin
+  max_cycles = 1_000_000;
+  round_cycles = 384;
+  carry_b0_run(1 + (seed - 1) % 6, 160, '{0, 64});
+end)
+
+// Records of operations that were not decoded carry bit 12 and no flip: a
+// layer stored before a bank is active, an operation with seam 0, and every
+// operation of a window over capacity
+`LSC_DEC_TEST("records_not_decoded",
+              begin
+  bit not_decoded[int];
+  round_t mass_round;
+  int seen;
+  max_cycles = 400_000;
+  build_tile('{15, 15, 15, 15}, no_seams, no_seams, no_kinds);
+  set_ctrl(4, 4);
+  load_graph(0);
+  note("bank 0 active from round 0x108, so earlier layers record no bank");
+  swap_graph(0, 16'h0108);
+
+  // List the operations with the bit each record must carry. The first frame
+  // after reset is dropped, so windows of 8 layers start at 0x101 + 4k, and
+  // both windows that hold round 0x116 hold 0x117 too.
+  listings.push_back('{round: 'h103, ctx: 0, id: 20, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h10A, ctx: 0, id: 21, seam: 0, opens: 1'b0});
+  listings.push_back('{round: 'h10A, ctx: 1, id: 22, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h112, ctx: 2, id: 23, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h117, ctx: 3, id: 24, seam: 2, opens: 1'b0});
+  listings.push_back('{round: 'h11E, ctx: 0, id: 25, seam: 1, opens: 1'b0});
+  not_decoded = '{20: 1, 21: 1, 22: 0, 23: 1, 24: 1, 25: 0};
+  load_op_table();
+
+  // Flip every result of round 0x116, which gives 1,792 defects in 0x116 and
+  // 0x117 and puts both windows over capacity
+  mass_round = 16'h0116;
+  for (int slot = 0; slot < NumSlots; slot++)
+  if (graph.used[slot]) injections.push_back('{round: mass_round, kind: 1, index: slot});
+  build_plan(16'h0100, 40);
+  stream_plan();
+  finish_run();
+
+  // Check bit 12 of every record against the list
+  seen = 0;
+  foreach (record_log[index]) begin
+    int id;
+    id = int'(record_log[index][7:0]);
+    if (!not_decoded.exists(id)) begin
+      fail($sformatf("record of op %0d, which was never listed", id));
+      continue;
+    end
+    seen++;
+    if (record_log[index][RecNotDecodedBit] != not_decoded[id])
+      fail($sformatf(
+           "record of op %0d has not-decoded bit %0d, expected %0d",
+           id,
+           record_log[index][RecNotDecodedBit],
+           not_decoded[id]
+           ));
+    if (record_log[index][RecNotDecodedBit] && record_log[index][RecFlipBit])
+      fail($sformatf("record of op %0d is not decoded but flips", id));
+  end
+  if (seen != not_decoded.size())
+    fail($sformatf("%0d records for %0d listed operations", seen, not_decoded.size()));
+  if (model.counters[CntOverflow] != 2)
+    fail($sformatf("%0d windows over capacity, expected 2", model.counters[CntOverflow]));
+  note($sformatf("%0d records checked for the not-decoded bit", seen));
+end)
