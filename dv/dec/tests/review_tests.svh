@@ -314,7 +314,12 @@ end)
   listings.push_back('{round: 'h112, ctx: 2, id: 23, seam: 1, opens: 1'b0});
   listings.push_back('{round: 'h117, ctx: 3, id: 24, seam: 2, opens: 1'b0});
   listings.push_back('{round: 'h11E, ctx: 0, id: 25, seam: 1, opens: 1'b0});
-  not_decoded = '{20: 1, 21: 1, 22: 0, 23: 1, 24: 1, 25: 0};
+  not_decoded[20] = 1'b1;
+  not_decoded[21] = 1'b1;
+  not_decoded[22] = 1'b0;
+  not_decoded[23] = 1'b1;
+  not_decoded[24] = 1'b1;
+  not_decoded[25] = 1'b0;
   load_op_table();
 
   // Flip every result of round 0x116, which gives 1,792 defects in 0x116 and
