@@ -115,8 +115,8 @@ module lsc_dec_peel
 
   // Carry every time edge up from the last committed layer
   // This includes an edge that leads to the boundary here, as the edge up from
-  // the top layer with B = 0 does. The next window applies a carried bit only
-  // where its first layer has a detector.
+  // the top layer of a flush window does. The next window applies a carried
+  // bit only where its first layer has a detector, and a flush clears it.
   always_comb begin
     carry_edge = 1'b0;
     if (node_q.edge_num == EdgeDown) begin

@@ -354,8 +354,11 @@ module lsc_dec_regs
     case (reg_sel)
       RegId, RegStatus, RegCounter, RegMaxDecode: read_only = 1'b1;
       RegCtrl: begin
+        // Refuse B = 0, because with no buffer layer a measurement error in the
+        // top layer looks the same as a data error on a boundary edge
         range_error = ctrl_new.commit_layers == '0
             || ctrl_new.commit_layers > 5'(MaxCommit)
+            || ctrl_new.buffer_layers == '0
             || ctrl_new.buffer_layers > 5'(MaxBuffer)
             || ctrl_sum > CtrlSumW'(MaxWindow);
       end

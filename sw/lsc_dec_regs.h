@@ -38,6 +38,7 @@
 #define LSC_DEC_NUM_NEIGHBORS       4u
 #define LSC_DEC_COMMIT_MIN          1u
 #define LSC_DEC_COMMIT_MAX          16u
+#define LSC_DEC_BUFFER_MIN          1u
 #define LSC_DEC_BUFFER_MAX          16u
 #define LSC_DEC_WINDOW_MAX          32u
 #define LSC_DEC_STORE_LAYERS        64u

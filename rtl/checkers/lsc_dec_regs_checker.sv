@@ -102,7 +102,7 @@ module lsc_dec_regs_checker
   // Keep the window configuration in the specification's range
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_layers >= 1 && commit_layers <= win_count_t'(MaxCommit)
-      && buffer_layers <= win_count_t'(MaxBuffer)
+      && buffer_layers >= 1 && buffer_layers <= win_count_t'(MaxBuffer)
       && commit_layers + buffer_layers <= win_count_t'(MaxWindow))
   else $error("dec regs: window configuration out of range");
 

@@ -231,7 +231,8 @@ package lsc_dec_model_pkg;
 
     // CTRL write of C and B; returns 1 when refused with pslverr
     function bit ctrl_write(int unsigned commit, int unsigned buffer);
-      if (commit < 1 || commit > MaxCommit || buffer > MaxBuffer || commit + buffer > MaxWindow)
+      if (commit < 1 || commit > MaxCommit || buffer < 1 || buffer > MaxBuffer
+          || commit + buffer > MaxWindow)
         return 1;
       cfg.commit = commit;
       cfg.buffer = buffer;
