@@ -78,7 +78,7 @@ end)
   max_cycles = 3_000_000;
   distances = '{3, 5, 7};
   commit = 1 + $urandom_range(5);
-  buffer = $urandom_range(5);
+  buffer = $urandom_range(5, 1);
   for (int round = 'h104; round < 'h100 + 90; round += 7)
     injections.push_back('{round: round, kind: 2, index: $urandom_range(7)});
   injections.push_back('{round: 'h100 + 41, kind: 3, index: 0});
@@ -195,7 +195,7 @@ task automatic strobe_lanes();
           RegCtrl: begin
             reg_read(info.offset, previous);
             data[4:0]  = 5'(1 + $urandom_range(15));
-            data[12:8] = 5'($urandom_range(16));
+            data[12:8] = 5'($urandom_range(16, 1));
             reg_write_expect(info.offset, data, strb, 0);
             reg_check(info.offset, strobe_merge(previous, data, strb) & info.readable);
           end

@@ -11,5 +11,5 @@
     injections.push_back('{round: round, kind: 2, index: 16 + $urandom_range(2)});
   rec_sink.set_backpressure(20);
   frm_sink.set_backpressure(20);
-  memory_run(distances, 1 + $urandom_range(5), $urandom_range(5), 96, 0, 0.01, 0);
+  memory_run(distances, 1 + $urandom_range(5), $urandom_range(5, 1), 96, 0, 0.01, 0);
 end)

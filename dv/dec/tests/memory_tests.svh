@@ -81,7 +81,7 @@ end)
     end
   end
   commit = 1 + $urandom_range(15);
-  buffer = $urandom_range(16);
+  buffer = $urandom_range(16, 1);
   rec_sink.set_backpressure($urandom_range(60));
   frm_sink.set_backpressure($urandom_range(60));
   event_bfm.set_gap($urandom_range(30));

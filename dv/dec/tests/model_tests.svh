@@ -421,6 +421,7 @@ module lsc_dec_model_tests;
     check(model.records.size() == 1 && model.records[0] == make_record(8'd9, 0, 0),
           "rules: record of seam 0");
     check(model.ctrl_write(16, 17), "rules: CTRL over 32 layers");
+    check(model.ctrl_write(4, 0), "rules: CTRL with B 0");
     $display("rules: %0d counters checked", NumCounters);
   endtask
 

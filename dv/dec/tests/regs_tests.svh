@@ -55,14 +55,14 @@ end)
   note("CTRL over its legal range");
   for (int commit = 1; commit <= 16; commit++) begin
     int buffer;
-    buffer = $urandom_range(16);
+    buffer = $urandom_range(16, 1);
     reg_write(RegCtrl, {19'h0, 5'(buffer), 3'($urandom_range(7)), 5'(commit)});
     reg_check(RegCtrl, {19'h0, 5'(buffer), 3'h0, 5'(commit)});
   end
   set_ctrl(16, 16);
   reg_check(RegCtrl, 32'h0000_1010);
-  set_ctrl(1, 0);
-  reg_check(RegCtrl, 32'h0000_0001);
+  set_ctrl(1, 1);
+  reg_check(RegCtrl, 32'h0000_0101);
 
   note("FLUSH reads 0");
   reg_write(RegCtrl, 32'h0001_0404);
@@ -154,6 +154,10 @@ endtask
   reg_check(RegCtrl, 32'h0000_0709);
   reg_write_expect(RegCtrl, 32'h0000_0000, 4'b0001, 1);
   reg_check(RegCtrl, 32'h0000_0709);
+  reg_write_expect(RegCtrl, 32'h0000_0000, 4'b0010, 1);
+  reg_check(RegCtrl, 32'h0000_0709);
+  reg_write_expect(RegCtrl, 32'h0001_0000, 4'b0110, 1);
+  reg_check(RegCtrl, 32'h0000_0709);
 
   note("GRAPH_DATA1, GRAPH_ADDR and IRQ_ENABLE byte by byte");
   reg_write(RegGraphData1, 32'h0000_0000);
@@ -191,6 +195,9 @@ end)
   note("CTRL out of range");
   set_ctrl(5, 3);
   reg_write_expect(RegCtrl, {19'h0, 5'd4, 3'h0, 5'd0}, 4'hF, 1);
+  reg_write_expect(RegCtrl, {19'h0, 5'd0, 3'h0, 5'd4}, 4'hF, 1);
+  reg_write_expect(RegCtrl, {19'h0, 5'd0, 3'h0, 5'd16}, 4'hF, 1);
+  reg_write_expect(RegCtrl, {15'h0, 1'b1, 3'h0, 5'd0, 3'h0, 5'd5}, 4'hF, 1);
   reg_write_expect(RegCtrl, {19'h0, 5'd4, 3'h0, 5'd17}, 4'hF, 1);
   reg_write_expect(RegCtrl, {19'h0, 5'd4, 3'h0, 5'd31}, 4'hF, 1);
   reg_write_expect(RegCtrl, {19'h0, 5'd17, 3'h0, 5'd4}, 4'hF, 1);
@@ -498,6 +505,7 @@ task automatic check_header();
     expect_header("LSC_DEC_NUM_NEIGHBORS", NumNeighbors);
     expect_header("LSC_DEC_COMMIT_MIN", 1);
     expect_header("LSC_DEC_COMMIT_MAX", MaxCommit);
+    expect_header("LSC_DEC_BUFFER_MIN", 1);
     expect_header("LSC_DEC_BUFFER_MAX", MaxBuffer);
     expect_header("LSC_DEC_WINDOW_MAX", MaxWindow);
     expect_header("LSC_DEC_STORE_LAYERS", StoreLayers);

@@ -168,7 +168,7 @@ end)
   compare_truth(0);
 end)
 
-// Two repetition codes with B = 0 and C from 1 to 6, chosen by the seed
+// Two repetition codes with B = 1 and C from 1 to 6, chosen by the seed
 localparam int RepetitionBase[2] = '{0, 64};
 localparam int RepetitionDistance[2] = '{7, 5};
 
@@ -208,11 +208,24 @@ function automatic void code_mechanisms(int code, ref int found[$]);
   if (graph.mechanisms[index].patch == code) found.push_back(index);
 endfunction
 
-task automatic carry_b0_run(int commit, int rounds, int seam_slots[2]);
+// Refuse B = 0 with the full word and with its byte alone, and keep CTRL
+task automatic refuse_buffer_zero(int commit);
+  logic [31:0] kept;
+  kept = {19'h0, 5'd1, 3'h0, 5'(commit)};
+  set_ctrl(commit, 1);
+  note($sformatf("CTRL writes with B 0 and C %0d", commit));
+  reg_write_expect(RegCtrl, {19'h0, 5'd0, 3'h0, 5'(commit)}, 4'hF, 1);
+  reg_check(RegCtrl, kept);
+  reg_write_expect(RegCtrl, 32'h0001_0000, 4'b0110, 1);
+  reg_check(RegCtrl, kept);
+endtask
+
+task automatic repetition_run(int commit, int buffer, int rounds, int seam_slots[2]);
   round_t first_round;
   slot_vec_t mask;
   int next_error[2];
-  int tops;
+  int span;
+  int edges;
   first_round = 16'h0200;
   graph = new();
   foreach (RepetitionBase[code])
@@ -223,17 +236,20 @@ task automatic carry_b0_run(int commit, int rounds, int seam_slots[2]);
   foreach (RepetitionBase[code])
     for (int slot = 0; slot < RepetitionDistance[code] - 1; slot++)
       mask[RepetitionBase[code]+slot] = 1'b1;
-  note($sformatf("repetition codes of distance 7 and 5, C %0d, B 0, %0d rounds", commit, rounds));
-  set_ctrl(commit, 0);
+  note($sformatf(
+       "repetition codes of distance 7 and 5, C %0d, B %0d, %0d rounds", commit, buffer, rounds));
+  set_ctrl(commit, buffer);
   load_graph(0);
   swap_graph(0, first_round);
   set_op(10, 1, 1'b0);
   set_op(11, 2, 1'b0);
 
-  // Draw at most one error per code in any 2C rounds, half of them in the
-  // top layer of a window. The decoder drops the first event frame after
-  // reset, so the first window starts at step 1 and its top is step C.
-  tops = 0;
+  // Draw at most one error per code in any 2(C + B) rounds, half of them in
+  // the last committed layer or the top layer of a window. The decoder drops
+  // the first event frame after reset, so window k starts at step 1 + kC,
+  // its last committed layer is step (k + 1)C and its top is B layers later.
+  span  = 2 * (commit + buffer);
+  edges = 0;
   foreach (next_error[code]) next_error[code] = 2 + $urandom_range(commit);
   for (int step = 0; step < rounds; step++) begin
     round_plan_t entry;
@@ -243,8 +259,8 @@ task automatic carry_b0_run(int commit, int rounds, int seam_slots[2]);
       errors.list_op(1, 8'd11, 2, 1'b0);
     end
     foreach (next_error[code]) begin
-      if (step != next_error[code] || step >= rounds - 2 * commit) continue;
-      if (step % commit == 0) tops++;
+      if (step != next_error[code] || step >= rounds - span) continue;
+      if (step % commit == 0 || (step - buffer) % commit == 0) edges++;
       if ($urandom_range(1)) begin
         int found[$];
         int pick;
@@ -255,8 +271,11 @@ task automatic carry_b0_run(int commit, int rounds, int seam_slots[2]);
         errors.measurement_error(RepetitionBase[code] + $urandom_range(RepetitionDistance[code] - 2
                                  ));
       end
-      next_error[code] = step + 2 * commit + $urandom_range(commit);
-      if ($urandom_range(1)) next_error[code] += (commit - next_error[code] % commit) % commit;
+      next_error[code] = step + span + $urandom_range(commit);
+      if ($urandom_range(1)) begin
+        next_error[code] += (commit - next_error[code] % commit) % commit;
+        if ($urandom_range(1)) next_error[code] += buffer;
+      end
     end
     errors.finish_round(entry.mask, entry.frame);
     entry.send_mask   = 1'b1;
@@ -267,7 +286,10 @@ task automatic carry_b0_run(int commit, int rounds, int seam_slots[2]);
     plan.push_back(entry);
   end
   note($sformatf(
-       "%0d errors placed, %0d of them in the top layer of a window", errors.injected, tops));
+       "%0d errors placed, %0d of them in the last committed or the top layer of a window",
+       errors.injected,
+       edges
+       ));
   stream_plan();
   finish_run();
   compare_truth(1);
@@ -279,7 +301,8 @@ endtask
   // backlog would drop mask frames and erase whole layers
   max_cycles = 1_000_000;
   round_cycles = 384;
-  carry_b0_run(1 + (seed - 1) % 6, 160, '{2, 65});
+  refuse_buffer_zero(1 + (seed - 1) % 6);
+  repetition_run(1 + (seed - 1) % 6, 1, 160, '{2, 65});
 end)
 
 // The same with each operation on the slot of the labelled end
@@ -287,7 +310,8 @@ end)
               begin
   max_cycles = 1_000_000;
   round_cycles = 384;
-  carry_b0_run(1 + (seed - 1) % 6, 160, '{0, 64});
+  refuse_buffer_zero(1 + (seed - 1) % 6);
+  repetition_run(1 + (seed - 1) % 6, 1, 160, '{0, 64});
 end)
 
 // Records of operations that were not decoded carry bit 12 and no flip: a

@@ -144,14 +144,14 @@ task automatic window_variant(int commit, int buffer);
   compare_truth(0);
 endtask
 
-`LSC_DEC_TEST("window_c1_b0",
+`LSC_DEC_TEST("window_c1_b1",
               begin
-  window_variant(1, 0);
+  window_variant(1, 1);
 end)
 
-`LSC_DEC_TEST("window_c16_b0",
+`LSC_DEC_TEST("window_c16_b1",
               begin
-  window_variant(16, 0);
+  window_variant(16, 1);
 end)
 
 `LSC_DEC_TEST("window_c1_b16",
@@ -346,7 +346,7 @@ end)
   event_bfm.set_gap($urandom_range(30));
   mask_bfm.set_gap($urandom_range(10));
   setup_tile('{distance, distance, distance, distance}, '{0, 1, 2}, '{1, 2, 3}, kinds, 16'h0020,
-             1 + $urandom_range(15), $urandom_range(16));
+             1 + $urandom_range(15), $urandom_range(16, 1));
   sparse_errors(16'h0020, count, 16, 1);
   noise_rate = 0.0005 * $urandom_range(2);
   build_plan(16'h0020, count);

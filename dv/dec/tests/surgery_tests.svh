@@ -85,7 +85,7 @@ end)
   rec_sink.set_backpressure($urandom_range(50));
   frm_sink.set_backpressure($urandom_range(50));
   setup_tile('{distance, distance, distance, distance}, '{0, 1, 2}, '{1, 2, 3}, kinds, 16'h0008,
-             1 + $urandom_range(7), $urandom_range(8));
+             1 + $urandom_range(7), $urandom_range(8, 1));
   sparse_errors(16'h0008, 'h98, 24, 1);
   noise_rate = 0.0005 * $urandom_range(1);
   build_plan(16'h0008, 'h98);

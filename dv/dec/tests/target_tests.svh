@@ -202,7 +202,7 @@ end)
   latency_run(16, 16);
 end)
 
-`LSC_DEC_TEST("record_latency_c1_b0",
+`LSC_DEC_TEST("record_latency_c1_b1",
               begin
-  latency_run(1, 0);
+  latency_run(1, 1);
 end)

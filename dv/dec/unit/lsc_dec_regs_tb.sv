@@ -34,6 +34,7 @@ module lsc_dec_regs_tb;
   logic                irq;
   int                  errors;
   int                  graph_writes;
+  int                  flushes;
   graph_entry_t        last_entry;
   slot_t               last_slot;
 
@@ -76,6 +77,11 @@ module lsc_dec_regs_tb;
       last_entry   <= gwr.wr_entry;
       last_slot    <= gwr.wr_slot;
     end
+  end
+
+  // Count the flushes that CTRL writes start
+  always @(posedge clk) begin
+    if (cfg.flush) flushes <= flushes + 1;
   end
 
   task automatic fail(input string text);
@@ -133,6 +139,7 @@ module lsc_dec_regs_tb;
   initial begin
     errors = 0;
     graph_writes = 0;
+    flushes = 0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -189,10 +196,15 @@ module lsc_dec_regs_tb;
     write_reg(AddrCtrl, 32'h0000_1011, 1'b1);
     write_reg(AddrCtrl, 32'h0000_0000, 1'b1);
     write_reg(AddrCtrl, 32'h0000_1110, 1'b1);
+    write_reg(AddrCtrl, 32'h0000_0004, 1'b1);
+    write_reg(AddrCtrl, 32'h0001_0000, 1'b1, 4'b0110);
+    if (flushes != 0) fail("a refused CTRL write started a flush");
+    check_reg(AddrCtrl, 32'h0000_1010);
     write_reg(AddrCtrl, 32'h0000_0001, 1'b0, 4'b0001);
     check_reg(AddrCtrl, 32'h0000_1001);
     write_reg(AddrCtrl, 32'h0001_0000, 1'b0, 4'b0100);
     check_reg(AddrCtrl, 32'h0000_1001);
+    if (flushes != 1) fail("a CTRL write with FLUSH did not start exactly one flush");
 
     // Graph window with auto-increment and byte strobes
     $display("regs: graph window");
