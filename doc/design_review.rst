@@ -346,15 +346,15 @@ reason.
        boundary and carries nothing, so a wrong result at the window edge
        leaves a lone defect in the next window that can flip the frame.
      - serious
-     - Every committed time edge up from the last committed layer is
-       carried, and a flush clears the carry. In the top layer the boundary
-       edge ranks before the edge up as a cluster's root edge, so with
-       ``C = 1`` a defect on a boundary slot is not carried from window to
-       window. A measurement error in the top layer on a slot with ``BND``
-       set is then taken as an error on its boundary edge, which flips the
-       record of an operation on that slot in the next round. Without buffer
-       layers nothing tells the two apart.
-     - ``decoder_carry_b0``, known issue ``decoder_b0_boundary_seam``
+     - ``B`` runs from 1 to 16, and a ``CTRL`` write with ``B = 0``
+       completes with ``pslverr`` and changes nothing. Without a buffer
+       layer, a measurement error in the top layer on a slot with ``BND`` set
+       cannot be told from a data error on its boundary edge, so no carry
+       rule decodes both. Every committed time edge up from the last
+       committed layer is carried, a flush clears the carry, and in the top
+       layer the boundary edge ranks before the edge up as a cluster's root
+       edge, which sets the frame label in a flush window.
+     - ``decoder_carry_b0``, ``decoder_b0_boundary_seam``, ``regs_errors``
    * - D12
      - The controller is reset twice under traffic and four stale mask frames
        of rounds that never come fill the keep, so every later frame is

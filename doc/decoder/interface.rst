@@ -39,7 +39,7 @@ Sizes
    * - commit layers ``C``
      - 1 to 16
    * - buffer layers ``B``
-     - 0 to 16
+     - 1 to 16
    * - layer store
      - 64 layers
    * - operations per layer
@@ -495,8 +495,8 @@ For every cluster, a spanning tree over its full edges is built breadth-first:
   index that has a full edge to the boundary. The first such edge in edge
   order joins that member to the boundary, which is the root. For a member in
   the top layer, the boundary edge (number 6) comes before the time edge up
-  (number 5) in this order, so with ``B = 0`` a lone defect in the top layer
-  on a slot with ``BND`` set is taken as an error on its boundary edge.
+  (number 5) in this order, so a lone defect in the top layer of a flush
+  window on a slot with ``BND`` set is taken as an error on its boundary edge.
 * Another cluster starts at its member of the smallest index, which is the
   root.
 * From each vertex taken from the queue, its edges are examined in edge order
@@ -516,15 +516,19 @@ Sliding window
 A window decodes layers ``t`` to ``top = t + W - 1``. The first window after
 reset or a flush starts at the first layer stored after it, and every later
 window starts ``C`` layers after the one before it, with the ``C`` that the
-window before it used. A window starts once layer ``top`` is stored. Corrections on edges whose lower end is in layers ``t`` to
-``t + C - 1`` are committed (the lower end of a time edge is its lower layer,
-and a spatial or boundary edge of vertex ``(s, r)`` lies in layer ``r``). A
-committed time edge up from ``(s, t + C - 1)`` flips the defect value of
-``(s, t + C)`` for the next window when that vertex is a detector (a carried
-defect). This also holds with ``B = 0``, where the edge leads to the boundary
-in its own window because ``t + C - 1`` is the top layer. Nothing else of the
-window is kept. ``C`` and ``B`` are read from
-``CTRL`` when a window starts.
+window before it used. A window starts once layer ``top`` is stored.
+Corrections on edges whose lower end is in layers ``t`` to ``t + C - 1`` are
+committed (the lower end of a time edge is its lower layer, and a spatial or
+boundary edge of vertex ``(s, r)`` lies in layer ``r``). A committed time edge
+up from ``(s, t + C - 1)`` flips the defect value of ``(s, t + C)`` for the
+next window when that vertex is a detector (a carried defect). Nothing else of
+the window is kept. ``C`` and ``B`` are read from ``CTRL`` when a window
+starts.
+
+``B`` is at least 1, and a ``CTRL`` write with ``B = 0`` is refused. Without a
+buffer layer, a measurement error in the top layer on a slot with ``BND`` set
+gives the same defect as a data error on that slot's boundary edge, and the
+window cannot tell the two apart.
 
 A flush decodes what is stored with an open top: the stored layers from ``t``
 on are decoded in windows as usual while at least ``W`` remain, and the rest
@@ -624,7 +628,7 @@ window over capacity.
      - ``CTRL``
      - RW
      - 0x00000404
-     - 4:0 ``C`` (1 to 16), 12:8 ``B`` (0 to 16), ``C + B`` at most 32, else
+     - 4:0 ``C`` (1 to 16), 12:8 ``B`` (1 to 16), ``C + B`` at most 32, else
        ``pslverr``; 16 ``FLUSH``, write 1 to start a flush, reads 0
    * - 0x008
      - ``STATUS``

@@ -105,10 +105,12 @@ Tests
        ``STATUS`` while a swap waits for its round
      - Registers, Graph window, Operation table, Swaps
    * - ``regs_strobes``
-     - Writes byte by byte, and a strobed byte that makes ``CTRL`` illegal
+     - Writes byte by byte, and a strobed byte that makes ``CTRL`` illegal,
+       among them ``B = 0`` alone and with ``FLUSH``
      - Registers
    * - ``regs_errors``
-     - ``CTRL`` out of range, writes to read-only registers, unlisted
+     - ``CTRL`` out of range (``C`` or ``B`` of 0 or over 16, and ``B = 0``
+       with ``FLUSH``), writes to read-only registers, unlisted
        offsets, ``GRAPH_DATA2`` to a bank named by a pending swap, refusals
        counted in ``CNT_GRAPH_REFUSED`` with the graph cause and leaving
        ``GRAPH_ADDR`` unchanged
@@ -197,10 +199,10 @@ Tests
    * - ``operation_seam_zero``
      - Operations whose table seam is 0, with and without opens
      - Operations and frame
-   * - ``window_c1_b0``, ``window_c16_b0``, ``window_c1_b16``,
+   * - ``window_c1_b1``, ``window_c16_b1``, ``window_c1_b16``,
        ``window_c16_b16``, ``window_c7_b3``, ``window_resize``
-     - ``C`` and ``B`` at the ends of their ranges, ``B = 0`` and
-       ``W = 32``, and a change of ``CTRL`` between two runs
+     - ``C`` and ``B`` at the ends of their ranges, ``W = 32``, and a change
+       of ``CTRL`` between two runs
      - Sliding window
    * - ``outputs_stalled``
      - Record and frame outputs held off until the layer store fills and
@@ -219,7 +221,7 @@ Tests
        written again under traffic
      - Reset
    * - ``record_latency``, ``record_latency_c15_b15``,
-       ``record_latency_c16_b16``, ``record_latency_c1_b0``
+       ``record_latency_c16_b16``, ``record_latency_c1_b1``
      - Every record by the end of round ``r + W + C + 1``, one operation
        listed every round, frames every 64 cycles, where every window took
        at most ``C`` x 64 - 64 cycles
@@ -273,17 +275,19 @@ without its fix.
    * - With ``B = 0`` a committed time edge up from the top layer carries
        nothing
      - ``decoder_carry_b0``, seeds 1 to 6 for ``C`` = 1 to 6
-     - Two repetition codes (distance 7 and 5, the first slot of each with a
-       labelled boundary edge, an operation on one inner slot of each every
-       round) with one data or measurement error per code in any 2C rounds,
-       half of them in a window's top layer. Every record and the XOR of the
-       frame beats equal the truth. Rounds are 384 cycles apart, so that the
-       one-layer windows keep up
+     - A ``CTRL`` write with ``B = 0`` completes with ``pslverr`` and leaves
+       ``CTRL`` unchanged. Then two repetition codes (distance 7 and 5, the
+       first slot of each with a labelled boundary edge, an operation on one
+       inner slot of each every round) run at ``B = 1`` with one data or
+       measurement error per code in any 2(C + B) rounds, half of them in a
+       window's last committed layer or its top layer. Every record and the
+       XOR of the frame beats equal the model and the truth. Rounds are 384
+       cycles apart, so that the two-layer windows keep up
    * - With ``B = 0`` a measurement error in the top layer on a slot with a
        boundary edge is taken as an error on that edge
      - ``decoder_b0_boundary_seam``, seeds 1 to 6 for ``C`` = 1 to 6
      - As ``decoder_carry_b0``, with each operation on the slot of its code's
-       labelled end. It fails on records and stays in as a known issue
+       labelled end
    * - Records of operations that were not decoded look like decoded ones
      - ``records_not_decoded``
      - Bit 12 set and no flip in the records of a layer stored before a bank
@@ -395,13 +399,14 @@ simulator and in Verilator except where two are given, the simulator's first.
    * - Record latency, no backlog, frames every 64 cycles
      - by the end of round ``r + W + C + 1``
      - met at ``C = B = 15`` (572 and 623 cycles to spare) and ``C = B = 16``
-       (634). At ``C = B = 4`` and at ``C = 1``, ``B = 0`` a window took
-       longer than ``C`` x 64 - 64 cycles (320 and 296 at ``C = 4``, 299 and
-       247 at ``C = 1``), so the specification's no-backlog condition did not
-       hold and the rule was not applied. The tests print the figures: no
-       record late at ``C = B = 4``, 18 and 19 of 117 late at ``C = 1``
+       (634). At ``C = B = 4`` and at ``C = 1``, ``B = 1`` a window took
+       longer than ``C`` x 64 - 64 cycles (320 and 296 at ``C = 4``, 272 at
+       ``C = 1`` in the simulator, not run in Verilator), so the
+       specification's no-backlog condition did not hold and the rule was not
+       applied. The tests print the figures: no record late at ``C = B = 4``,
+       48 of 116 late at ``C = 1`` in the simulator
      - ``record_latency_c15_b15``, ``record_latency_c16_b16``,
-       ``record_latency``, ``record_latency_c1_b0``
+       ``record_latency``, ``record_latency_c1_b1``
    * - Agreement with the injected errors where the weight per patch and window
        is at most (d-1)/2
      - every record and the total frame flips
