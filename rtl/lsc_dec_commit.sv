@@ -44,7 +44,7 @@ module lsc_dec_commit
     logic     valid;
     op_id_t   id;
     seam_t    seam;
-    logic     bank_valid;
+    logic     decodable;
     session_t session;
   } slot_op_t;
 
@@ -60,6 +60,8 @@ module lsc_dec_commit
   logic [NumSlots-1:0] carry_next_q;
   logic carry_clear_q;
   logic overflow_q;
+  logic carry_lost_q;
+  logic step_not_decoded;
   round_t last_round_q;
   logic [CounterW-1:0] cycles_q;
 
@@ -266,7 +268,7 @@ module lsc_dec_commit
             valid: lrd.meta.ops[c].valid,
             id: lrd.meta.ops[c].id,
             seam: optab.entry[c].seam,
-            bank_valid: lrd.meta.bank_valid,
+            decodable: lrd.meta.bank_valid && !lrd.meta.no_mask && !lrd.meta.malformed,
             session: lrd.meta.session
         };
       end
@@ -348,13 +350,26 @@ module lsc_dec_commit
     end
   end
 
+  // Remember a window over capacity until the next window has committed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_lost_q <= 1'b0;
+    end else if (state_q == StRelease) begin
+      carry_lost_q <= overflow_q;
+    end
+  end
+
+  // Mark the whole step after a window over capacity, whose bottom lacks
+  // the carried defects, unless a flush came between the two
+  assign step_not_decoded = overflow_q || (carry_lost_q && !carry_clear_q);
+
   // Walk the records in layer and context order
   slot_op_t rec_op;
   logic rec_not_decoded;
   logic rec_flip;
 
   assign rec_op = ops_q[rec_offset_q][rec_ctx_q];
-  assign rec_not_decoded = rec_op.seam == '0 || !rec_op.bank_valid || overflow_q;
+  assign rec_not_decoded = rec_op.seam == '0 || !rec_op.decodable || step_not_decoded;
   assign rec_flip = !rec_not_decoded && flips_q[rec_offset_q][rec_ctx_q];
   assign rec_push = state_q == StRecords && rec_op.valid;
   always_comb begin

@@ -46,6 +46,7 @@ module lsc_dec_ingest
     round_t                  round;
     session_t                session;
     logic                    lost;
+    logic                    malformed;
     logic                    paired;
     logic [MaskSlotW-1:0]    mask_slot;
     logic                    bank_valid;
@@ -205,6 +206,7 @@ module lsc_dec_ingest
       recv_hdr.round = ev_tdata[RoundW-1:0];
       recv_hdr.session = ev_tdata[HdrSessionLsb+:SessionW];
       recv_hdr.lost = ev_tdata[HdrLostBit];
+      recv_hdr.malformed = 1'b0;
       recv_hdr.paired = 1'b0;
       recv_hdr.mask_slot = '0;
       recv_hdr.bank_valid = gword.layer_bank_valid;
@@ -264,6 +266,7 @@ module lsc_dec_ingest
     done_entry.paired = pair_found;
     done_entry.mask_slot = pair_slot;
     done_entry.lost = recv_hdr.lost || malformed;
+    done_entry.malformed = malformed;
     done_entry.flush_after = recv_flush_q || cfg.flush;
     if (beat_q == BeatW'(1)) begin
       done_entry.erased = ev_tdata[ErasureWords-1:0];
@@ -540,6 +543,8 @@ module lsc_dec_ingest
     lwr.meta.round = s2_q.entry.round;
     lwr.meta.session = s2_q.entry.session;
     lwr.meta.lost = s2_q.entry.lost;
+    lwr.meta.no_mask = !s2_q.entry.paired;
+    lwr.meta.malformed = s2_q.entry.malformed;
     lwr.meta.first = s2_q.first;
     lwr.meta.bank_valid = s2_q.entry.bank_valid;
     lwr.meta.bank = s2_q.entry.bank;

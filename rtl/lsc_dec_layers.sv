@@ -23,6 +23,8 @@ module lsc_dec_layers
     round_t              round;
     session_t            session;
     logic                lost;
+    logic                no_mask;
+    logic                malformed;
     logic                first;
     logic                bank_valid;
     logic                bank;
@@ -141,6 +143,8 @@ module lsc_dec_layers
           round: lwr.meta.round,
           session: lwr.meta.session,
           lost: lwr.meta.lost,
+          no_mask: lwr.meta.no_mask,
+          malformed: lwr.meta.malformed,
           first: lwr.meta.first,
           bank_valid: lwr.meta.bank_valid,
           bank: lwr.meta.bank,
@@ -161,6 +165,8 @@ module lsc_dec_layers
       meta_read[port].round = info_q[meta_select[port]].round;
       meta_read[port].session = info_q[meta_select[port]].session;
       meta_read[port].lost = info_q[meta_select[port]].lost;
+      meta_read[port].no_mask = info_q[meta_select[port]].no_mask;
+      meta_read[port].malformed = info_q[meta_select[port]].malformed;
       meta_read[port].first = info_q[meta_select[port]].first;
       meta_read[port].last = last_q[meta_select[port]];
       meta_read[port].bank_valid = info_q[meta_select[port]].bank_valid;

@@ -107,6 +107,8 @@ package lsc_dec_pkg;
     round_t                  round;
     session_t                session;
     logic                    lost;
+    logic                    no_mask;
+    logic                    malformed;
     logic                    first;
     logic                    last;
     logic                    bank_valid;

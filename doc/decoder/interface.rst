@@ -278,10 +278,22 @@ The decoder sends exactly one record for every operation listed in the header
 of a stored layer, when that layer is committed. Records leave in layer order
 and, within a layer, in context order.
 
-The not-decoded bit is set in the record of an operation whose correction was
-not computed: one whose operation table seam is 0, one whose layer recorded no
-active bank, and every operation of a window over capacity. Its time-like flip
-is then 0.
+The not-decoded bit is set in the record of an operation whose correction the
+decoder could not compute from the results that the controller reads. This is
+an operation
+
+* whose operation table seam is 0,
+* listed in a layer that recorded no active bank,
+* listed in a layer whose event frame had no mask frame or was malformed,
+* committed by a window over capacity, or
+* committed by the window after a window over capacity, unless a flush came
+  between the two, because that window starts without the carried defects.
+
+Its time-like flip is then 0. A layer with the lost bit of its header set, a
+well-formed frame and a mask frame sets no bit of its own. The controller reads
+the results of a lost round as zero, as the decoder does, so the flip matches
+the raw parity, and it already commits every operation of that round as
+unreliable because every word of the round is erased.
 
 Frame beats
 -----------

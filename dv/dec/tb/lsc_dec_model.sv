@@ -16,6 +16,8 @@ package lsc_dec_model_pkg;
     round_t                  round;
     session_t                session;
     bit                      lost;
+    bit                      no_mask;
+    bit                      malformed;
     bit                      bank_valid;
     bit                      bank;
     logic [ErasureWords-1:0] erased;
@@ -81,6 +83,7 @@ package lsc_dec_model_pkg;
     // Layer store and window state
     stored_layer_t store            [       $];
     slot_vec_t     carry;
+    bit            carry_lost;
 
     // Window work state, vertex index 1024 * offset + slot
     int            win_layers;
@@ -134,6 +137,7 @@ package lsc_dec_model_pkg;
       previous_session = '0;
       store.delete();
       carry = '0;
+      carry_lost = 0;
     endfunction
 
     // Count an event and raise its cause
@@ -393,9 +397,11 @@ package lsc_dec_model_pkg;
       layer.op = frame.op;
       layer.erased = frame.erased;
       layer.lost = frame.lost || malformed;
+      layer.malformed = malformed;
       layer_bank(frame.round, layer.bank_valid, layer.bank);
-      if (pair_mask(frame.round, mask)) layer.mask = mask;
-      else take_previous_mask(layer);
+      layer.no_mask = !pair_mask(frame.round, mask);
+      if (layer.no_mask) take_previous_mask(layer);
+      else layer.mask = mask;
 
       // Detectors, then store
       form_detectors(layer, frame.events);
@@ -410,6 +416,7 @@ package lsc_dec_model_pkg;
     function void flush();
       run_windows(1);
       carry = '0;
+      carry_lost = 0;
       running = '0;
       previous_mask = '0;
       previous_valid = 0;
@@ -832,7 +839,8 @@ package lsc_dec_model_pkg;
           if (!store[o].listed[c]) continue;
           seam = int'(op_table[store[o].op[c]].seam);
           flip = 0;
-          not_decoded = seam == 0 || !store[o].bank_valid || overflow;
+          not_decoded = seam == 0 || !store[o].bank_valid || store[o].no_mask ||
+              store[o].malformed || overflow || carry_lost;
           if (seam == 0) count(CntNoSeam, CauseOperation);
           if (!not_decoded)
             foreach (corrections[i]) begin
@@ -856,6 +864,7 @@ package lsc_dec_model_pkg;
       frames.push_back(make_frame_beat(store[commit_layers-1].round, flips));
       count(CntWindows, CauseFrame, 0);
       carry = next_carry;
+      carry_lost = overflow;
     endfunction
 
     // Self-check: the correction flips exactly the window's defects
