@@ -350,17 +350,19 @@ module lsc_dec_commit
     end
   end
 
-  // Remember a window over capacity until the next window has committed
+  // Track doubt about the carried defects
+  // A window over capacity hands on none, so the next window can match a
+  // lone defect at its bottom up through its committed layers and hand it on
+  // again. Every window stays marked until a marked window hands on nothing.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       carry_lost_q <= 1'b0;
     end else if (state_q == StRelease) begin
-      carry_lost_q <= overflow_q;
+      carry_lost_q <= overflow_q || (step_not_decoded && carry_next_q != '0);
     end
   end
 
-  // Mark the whole step after a window over capacity, whose bottom lacks
-  // the carried defects, unless a flush came between the two
+  // Mark the whole step, unless a flush came before it
   assign step_not_decoded = overflow_q || (carry_lost_q && !carry_clear_q);
 
   // Walk the records in layer and context order

@@ -286,14 +286,20 @@ an operation
 * listed in a layer that recorded no active bank,
 * listed in a layer whose event frame had no mask frame or was malformed,
 * committed by a window over capacity, or
-* committed by the window after a window over capacity, unless a flush came
-  between the two, because that window starts without the carried defects.
+* committed by the window after one that was over capacity, or after one
+  marked by this rule that committed a time edge up from its last committed
+  layer, unless a flush came between the two.
 
-Its time-like flip is then 0. A layer with the lost bit of its header set, a
-well-formed frame and a mask frame sets no bit of its own. The controller reads
-the results of a lost round as zero, as the decoder does, so the flip matches
-the raw parity, and it already commits every operation of that round as
-unreliable because every word of the round is erased.
+Its time-like flip is then 0. A window over capacity hands on no carried
+defects, so the next window can find a lone defect at its bottom, match it up
+through its committed layers and hand it on again. The mark therefore passes
+on until a marked window commits no such edge.
+
+A layer with the lost bit of its header set, a well-formed frame and a mask
+frame gets no mark of its own. The controller reads the results of a lost
+round as zero, as the decoder does, so the flip matches the raw parity, and it
+already commits every operation of that round as unreliable because every
+word of the round is erased.
 
 Frame beats
 -----------

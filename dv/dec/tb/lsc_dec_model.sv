@@ -864,7 +864,7 @@ package lsc_dec_model_pkg;
       frames.push_back(make_frame_beat(store[commit_layers-1].round, flips));
       count(CntWindows, CauseFrame, 0);
       carry = next_carry;
-      carry_lost = overflow;
+      carry_lost = overflow || (carry_lost && next_carry != '0);
     endfunction
 
     // Self-check: the correction flips exactly the window's defects
