@@ -289,6 +289,28 @@ without its fix.
      - Bit 12 set and no flip in the records of a layer stored before a bank
        is active, of an operation with seam 0 and of the two windows over
        capacity, and clear in two decoded records
+   * - A layer with no mask frame, or the merge that starts in it, is
+       committed as decoded
+     - ``records_no_mask_frame``
+     - Two distance-5 patches with a ZZ seam and sparse errors, no mask frame
+       for three rounds (the first round of a merge among them), and two lost
+       rounds, one of them also without a mask frame. Bit 12 set in exactly
+       the records of the layers without a mask frame, every record equal to
+       the model's, and every record without bit 12 equal to the truth
+   * - A malformed layer is committed as decoded
+     - ``records_malformed_frame``
+     - As ``records_no_mask_frame``, with two short event frames (one in the
+       first round of each merge) and one cut at its 18th beat instead of the
+       missing mask frames and lost rounds
+   * - A window after a window over capacity matches a lone defect at its
+       bottom and flips a record
+     - ``records_after_over_capacity``
+     - Four distance-15 patches, a ZZ seam merged for 15 rounds and a
+       measurement error on a seam slot in the last committed layer of a
+       window over capacity. Bit 12 set in the records of the next two
+       windows, which hand the lone defect on, and clear in the window after
+       them and in the first window after a flush that closes a window over
+       capacity. Every record without bit 12 equals the truth
 
 Ingest rules
 ============

@@ -290,6 +290,63 @@ end)
   carry_b0_run(1 + (seed - 1) % 6, 160, '{0, 64});
 end)
 
+// Check bit 12 of every record against the expected list and the model. The
+// scoreboard has compared each record with the model's, bit 12 included.
+task automatic check_not_decoded(bit expected[int]);
+  int seen;
+  seen = 0;
+  foreach (record_log[index]) begin
+    int id;
+    id = int'(record_log[index][7:0]);
+    if (!expected.exists(id)) begin
+      fail($sformatf("record of op %0d, which was never listed", id));
+      continue;
+    end
+    seen++;
+    note(record_text(record_log[index]));
+    if (record_log[index][RecNotDecodedBit] != expected[id])
+      fail($sformatf(
+           "record of op %0d has not-decoded bit %0d, expected %0d",
+           id,
+           record_log[index][RecNotDecodedBit],
+           expected[id]
+           ));
+    if (record_log[index][RecNotDecodedBit] && record_log[index][RecFlipBit])
+      fail($sformatf("record of op %0d is not decoded but flips", id));
+  end
+  if (seen != expected.size())
+    fail($sformatf("%0d records for %0d listed operations", seen, expected.size()));
+  if (records_compared != seen || record_mismatches != 0)
+    fail($sformatf(
+         "%0d records compared with the model and %0d mismatched",
+         records_compared,
+         record_mismatches
+         ));
+  note($sformatf("%0d records checked for the not-decoded bit", seen));
+endtask
+
+// Check that every record without bit 12 flips as the injected errors do
+task automatic check_decoded_truth();
+  int decoded;
+  decoded = 0;
+  if (record_log.size() != errors.op_truth.size())
+    fail($sformatf(
+         "%0d records sent for %0d operations listed", record_log.size(), errors.op_truth.size()));
+  for (int index = 0; index < errors.op_truth.size() && index < record_log.size(); index++) begin
+    if (record_log[index][RecNotDecodedBit]) continue;
+    decoded++;
+    if (record_log[index][RecFlipBit] != errors.op_truth[index].flip)
+      fail($sformatf(
+           "decoded record of op %0d of round %0h: flip %0d, the injected errors give %0d",
+           errors.op_truth[index].id,
+           errors.op_truth[index].round,
+           record_log[index][RecFlipBit],
+           errors.op_truth[index].flip
+           ));
+  end
+  note($sformatf("%0d decoded records compared with the injected errors", decoded));
+endtask
+
 // Records of operations that were not decoded carry bit 12 and no flip: a
 // layer stored before a bank is active, an operation with seam 0, and every
 // operation of a window over capacity
@@ -297,7 +354,6 @@ end)
               begin
   bit not_decoded[int];
   round_t mass_round;
-  int seen;
   max_cycles = 400_000;
   build_tile('{15, 15, 15, 15}, no_seams, no_seams, no_kinds);
   set_ctrl(4, 4);
@@ -331,29 +387,140 @@ end)
   stream_plan();
   finish_run();
 
-  // Check bit 12 of every record against the list
-  seen = 0;
-  foreach (record_log[index]) begin
-    int id;
-    id = int'(record_log[index][7:0]);
-    if (!not_decoded.exists(id)) begin
-      fail($sformatf("record of op %0d, which was never listed", id));
-      continue;
-    end
-    seen++;
-    if (record_log[index][RecNotDecodedBit] != not_decoded[id])
-      fail($sformatf(
-           "record of op %0d has not-decoded bit %0d, expected %0d",
-           id,
-           record_log[index][RecNotDecodedBit],
-           not_decoded[id]
-           ));
-    if (record_log[index][RecNotDecodedBit] && record_log[index][RecFlipBit])
-      fail($sformatf("record of op %0d is not decoded but flips", id));
-  end
-  if (seen != not_decoded.size())
-    fail($sformatf("%0d records for %0d listed operations", seen, not_decoded.size()));
+  check_not_decoded(not_decoded);
   if (model.counters[CntOverflow] != 2)
     fail($sformatf("%0d windows over capacity, expected 2", model.counters[CntOverflow]));
-  note($sformatf("%0d records checked for the not-decoded bit", seen));
+end)
+
+// Two distance-5 patches with a ZZ seam, merged from 0x50 to 0x54 (ops 9 and
+// 10) and from 0x60 to 0x64 (ops 11 and 12), and measures on seam 1 in ctx 1
+task automatic frame_fault_setup();
+  surgeries.push_back(make_surgery(0, 'h50, 'h54, 0, 9, 10));
+  surgeries.push_back(make_surgery(0, 'h60, 'h64, 2, 11, 12));
+  listings.push_back('{round: 'h48, ctx: 1, id: 20, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h58, ctx: 1, id: 21, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h59, ctx: 1, id: 22, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h5C, ctx: 1, id: 23, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h5E, ctx: 1, id: 24, seam: 1, opens: 1'b0});
+  setup_tile('{5, 5}, '{0}, '{1}, '{SeamZZ}, 16'h0040, 4, 4);
+endtask
+
+// Every operation of a layer whose event frame had no mask frame is marked,
+// the merge that starts in such a layer included. A lost round whose mask
+// frame came is not marked, because the controller marks it itself.
+`LSC_DEC_TEST("records_no_mask_frame",
+              begin
+  bit not_decoded[int];
+  frame_fault_setup();
+  injections.push_back('{round: 'h5C, kind: 3, index: 0});
+  injections.push_back('{round: 'h5E, kind: 3, index: 0});
+  sparse_errors(16'h0040, 64, 16, 1);
+  build_plan(16'h0040, 64);
+  note("no mask frame for rounds 0x50, 0x58 and 0x5E, and rounds 0x5C and 0x5E lost");
+  plan['h10].send_mask = 1'b0;
+  plan['h18].send_mask = 1'b0;
+  plan['h1E].send_mask = 1'b0;
+  not_decoded[9]  = 1'b1;
+  not_decoded[10] = 1'b0;
+  not_decoded[11] = 1'b0;
+  not_decoded[12] = 1'b0;
+  not_decoded[20] = 1'b0;
+  not_decoded[21] = 1'b1;
+  not_decoded[22] = 1'b0;
+  not_decoded[23] = 1'b0;
+  not_decoded[24] = 1'b1;
+  stream_plan();
+  finish_run();
+  check_not_decoded(not_decoded);
+  check_decoded_truth();
+  if (model.counters[CntNoMask] != 3)
+    fail($sformatf("%0d event frames without a mask frame, expected 3", model.counters[CntNoMask]));
+end)
+
+// Every operation of a malformed layer is marked: short frames at 0x50 (the
+// first merge round) and 0x60, and a frame cut at its 18th beat at 0x58
+`LSC_DEC_TEST("records_malformed_frame",
+              begin
+  bit not_decoded[int];
+  frame_fault_setup();
+  sparse_errors(16'h0040, 64, 16, 1);
+  build_plan(16'h0040, 64);
+  note("short event frames for rounds 0x50 and 0x60, a long one for 0x58");
+  plan['h10].event_beats = 9;
+  plan['h10].event_last = 8;
+  plan['h18].event_beats = 21;
+  plan['h18].event_last = 20;
+  plan['h20].event_beats = EventFrameBeats - 1;
+  plan['h20].event_last = EventFrameBeats - 2;
+  not_decoded[9]  = 1'b1;
+  not_decoded[10] = 1'b0;
+  not_decoded[11] = 1'b1;
+  not_decoded[12] = 1'b0;
+  not_decoded[20] = 1'b0;
+  not_decoded[21] = 1'b1;
+  not_decoded[22] = 1'b0;
+  not_decoded[23] = 1'b0;
+  not_decoded[24] = 1'b0;
+  stream_plan();
+  finish_run();
+  check_not_decoded(not_decoded);
+  check_decoded_truth();
+  if (model.counters[CntMalformed] != 3)
+    fail($sformatf("%0d malformed event frames, expected 3", model.counters[CntMalformed]));
+end)
+
+// The window after a window over capacity starts without the carried
+// defects, so each of its operations is marked. A measurement error on a seam
+// slot in the last committed layer of the second full window leaves a lone
+// defect at the bottom of the window from 0x119, which matches it up and hands
+// it on to the window from 0x11D, so both are marked. The split at 0x11E ends
+// the chain, so the window from 0x121 is decoded, and so is the first window
+// after a flush.
+`LSC_DEC_TEST("records_after_over_capacity",
+              begin
+  bit not_decoded[int];
+  slot_vec_t seam_slots;
+  int seam_slot;
+  max_cycles = 400_000;
+  surgeries.push_back(make_surgery(0, 'h110, 'h11E, 0, 30, 31));
+  listings.push_back('{round: 'h118, ctx: 1, id: 40, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h119, ctx: 1, id: 41, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h11C, ctx: 1, id: 42, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h11D, ctx: 1, id: 43, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h121, ctx: 1, id: 46, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h137, ctx: 1, id: 44, seam: 1, opens: 1'b0});
+  listings.push_back('{round: 'h139, ctx: 1, id: 45, seam: 1, opens: 1'b0});
+  setup_tile('{15, 15, 15, 15}, '{0}, '{1}, '{SeamZZ}, 16'h0100, 4, 4);
+
+  // Windows of 8 layers start at 0x101 + 4k. Flipping every result of 0x116
+  // puts the windows from 0x111 and 0x115 over capacity, and of 0x136 the
+  // window that the flush after 0x137 closes.
+  for (int slot = 0; slot < NumSlots; slot++)
+  if (graph.used[slot]) begin
+    injections.push_back('{round: 'h116, kind: 1, index: slot});
+    injections.push_back('{round: 'h136, kind: 1, index: slot});
+  end
+  seam_slots = graph.seam_mask(0);
+  seam_slot  = -1;
+  for (int slot = 0; slot < NumSlots; slot++) if (seam_slots[slot] && seam_slot < 0) seam_slot = slot;
+  seam_slot += 8;
+  note($sformatf("measurement error on seam slot %0d in round 0x118", seam_slot));
+  injections.push_back('{round: 'h118, kind: 1, index: seam_slot});
+  build_plan(16'h0100, 80);
+  plan['h37].flush_after = 1'b1;
+  not_decoded[30] = 1'b0;
+  not_decoded[31] = 1'b1;
+  not_decoded[40] = 1'b1;
+  not_decoded[41] = 1'b1;
+  not_decoded[42] = 1'b1;
+  not_decoded[43] = 1'b1;
+  not_decoded[46] = 1'b0;
+  not_decoded[44] = 1'b1;
+  not_decoded[45] = 1'b0;
+  stream_plan();
+  finish_run();
+  check_not_decoded(not_decoded);
+  check_decoded_truth();
+  if (model.counters[CntOverflow] != 3)
+    fail($sformatf("%0d windows over capacity, expected 3", model.counters[CntOverflow]));
 end)
