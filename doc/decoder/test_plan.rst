@@ -311,6 +311,12 @@ without its fix.
        windows, which hand the lone defect on, and clear in the window after
        them and in the first window after a flush that closes a window over
        capacity. Every record without bit 12 equals the truth
+   * - A lost round after a malformed frame in the same merge is compared
+       with running results that lack the malformed round
+     - ``malformed_then_lost_round``, seeds 1 and 2
+     - A short event frame in the first round of a merge and the round after
+       the next lost, with no injected error. Every record equal to the
+       model's and, where bit 12 is clear, to the truth
 
 Ingest rules
 ============

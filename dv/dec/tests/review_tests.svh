@@ -524,3 +524,34 @@ end)
   if (model.counters[CntOverflow] != 3)
     fail($sformatf("%0d windows over capacity, expected 3", model.counters[CntOverflow]));
 end)
+
+// A malformed frame is decoded as a lost round, so the running results after
+// it lack that round's results while the controller's later events still
+// hold them. A lost round later in the same merge takes those running results
+// as its events, and the decoded records must still equal the truth.
+`LSC_DEC_TEST("malformed_then_lost_round",
+              begin
+  bit not_decoded[int];
+  frame_fault_setup();
+  injections.push_back('{round: 'h62, kind: 3, index: 0});
+  listings.push_back('{round: 'h63, ctx: 1, id: 25, seam: 1, opens: 1'b0});
+  set_op(25, 1, 1'b0);
+  build_plan(16'h0040, 64);
+  note("short event frame for round 0x60, the first of a merge, and round 0x62 lost");
+  plan['h20].event_beats = 9;
+  plan['h20].event_last = 8;
+  not_decoded[9]  = 1'b0;
+  not_decoded[10] = 1'b0;
+  not_decoded[11] = 1'b1;
+  not_decoded[12] = 1'b0;
+  not_decoded[20] = 1'b0;
+  not_decoded[21] = 1'b0;
+  not_decoded[22] = 1'b0;
+  not_decoded[23] = 1'b0;
+  not_decoded[24] = 1'b0;
+  not_decoded[25] = 1'b0;
+  stream_plan();
+  finish_run();
+  check_not_decoded(not_decoded);
+  check_decoded_truth();
+end)
