@@ -240,7 +240,8 @@ rows D1 to D6 are those findings, each fixed in the plan that the decoder
 interface specification follows. The specification was then reviewed again by
 a reviewer who had no part in it, against the requirements and the plan, and
 rows D7 to D18 are that review's findings. Rows D19 and D20 were found later
-by the system test. Each row names the test in
+by the system test, and rows D21 and D22 by an independent review of the
+not-decoded bit. Each row names the test in
 ``dv/dec/tests/tests.list`` that would fail without its fix. A finding that
 is not fixed yet is listed in ``dv/dec/tests/known_issues.list`` with its
 reason.
@@ -426,3 +427,33 @@ reason.
      - minor
      - Listings of an entry without VALID are neither used nor counted.
      - ``closure_irq_causes``, ``sys_graph_after_reset``
+   * - D21
+     - The layer store is full, so ``ev_tready`` is low for 6 rounds from
+       round ``r``, and the mask frames of ``r + 4`` and later are dropped
+       because only 4 are kept. A merge that starts at ``r + 5`` is taken
+       with the previous layer's mask, which has no seam, and every word
+       erased, so its record has flip 0 and no mark, and the controller
+       commits the raw parity as reliable. A malformed frame, which the
+       decoder takes as a lost round while the controller does not, gives
+       the same.
+     - serious
+     - Every operation listed in a layer with no mask frame or a malformed
+       frame has the not-decoded bit set. A layer lost by its header alone
+       is not marked, because the controller reads its results as zero, as
+       the decoder does, and commits its operations as unreliable.
+     - ``records_no_mask_frame``, ``records_malformed_frame``
+   * - D22
+     - Window ``k`` is over capacity, so its carried defects are cleared. A
+       measurement error on seam slot ``s`` in layer ``t + C - 1`` leaves a
+       lone defect at ``(s, t + C)``, the bottom of window ``k + 1``, and
+       every edge that can match it flips the result of ``(s, t + C)``, so a
+       measure listed in that layer is committed as reliable and wrong.
+     - serious
+     - The window after a window over capacity has the not-decoded bit set
+       in every record, and so does each later window while the window
+       before it was marked and committed a time edge up from its last
+       committed layer, because the lone defect can be matched up and carried
+       on. Marking only the next window left a measure and a split in the
+       window after it flipped with no error. A flush ends the mark. The
+       frame beats of marked windows carry their flips with no mark.
+     - ``records_after_over_capacity``
