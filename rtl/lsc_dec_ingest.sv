@@ -605,6 +605,8 @@ module lsc_dec_ingest
     lwr.meta.round = s2_header_q.round;
     lwr.meta.session = s2_header_q.session;
     lwr.meta.lost = s2_lost;
+    lwr.meta.no_mask = !s2_q.entry.paired;
+    lwr.meta.malformed = s2_q.entry.malformed;
     lwr.meta.first = s2_q.first;
     lwr.meta.bank_valid = s2_q.entry.bank_valid;
     lwr.meta.bank = s2_q.entry.bank;
