@@ -80,10 +80,22 @@ module lsc_dec_ingest
     ProcFlush
   } proc_state_e;
 
+  // Input stage
+  logic                               mask_valid_q;
+  word_t                              mask_data_q;
+  logic                               mask_last_q;
+  logic                               beat_valid_q;
+  word_t                              beat_data_q;
+  logic                               beat_last_q;
+  logic                               flush_q;
+
   // Event receive
   logic                               ready_en_q;
   logic                               skip_q;
+  logic                               skip_next;
   logic        [           BeatW-1:0] beat_q;
+  logic        [           BeatW-1:0] beat_next;
+  logic                               next_header;
   logic                               accept;
   logic                               at_header;
   logic                               frame_end;
@@ -197,50 +209,89 @@ module lsc_dec_ingest
     end
   end
 
-  // Hold a header only while the store and the frames in flight fill 64 layers
-  assign fill = (CountW + 1)'(lwr.count) + (CountW + 1)'(inflight_q);
+  // Register the mask beats, the accepted event beats and the flush request.
+  // The port paths then end at flops, and the ingest runs one cycle behind the
+  // ports on all three, so mask and event frames pair as they would unstaged.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_valid_q <= 1'b0;
+      beat_valid_q <= 1'b0;
+      flush_q      <= 1'b0;
+    end else begin
+      mask_valid_q <= mask_valid;
+      beat_valid_q <= ev_tvalid && ev_tready;
+      flush_q      <= cfg.flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mask_valid) begin
+      mask_data_q <= mask_data;
+      mask_last_q <= mask_last;
+    end
+    if (ev_tvalid) begin
+      beat_data_q <= ev_tdata;
+      beat_last_q <= ev_tlast;
+    end
+  end
+
+  // Hold a header only while the store, the frames in flight and a frame
+  // ending in the input stage fill 64 layers
+  assign fill = (CountW + 1)'(lwr.count) + (CountW + 1)'(inflight_q) + (CountW + 1)'(frame_end);
   assign hold_header = lwr.full || fill >= (CountW + 1)'(StoreLayers);
   assign at_header = beat_q == '0 && !skip_q;
   assign in_frame = (accept && at_header) || beat_q != '0;
-  // Gate with rst_n too, so the port is low from the first reset cycle on
-  assign ev_tready = rst_n && ready_en_q && !(at_header && hold_header);
-  assign accept = ev_tvalid && ev_tready;
-  assign frame_end = accept && !skip_q && (ev_tlast || beat_q == BeatW'(EventFrameBeats - 1));
-  assign malformed = !(ev_tlast && beat_q == BeatW'(EventFrameBeats - 1));
+
+  // Decide on the beat at the port after the one in the input stage.
+  // Gate with rst_n too, so the port is low from the first reset cycle on.
+  assign next_header = beat_next == '0 && !skip_next;
+  assign ev_tready = rst_n && ready_en_q && !(next_header && hold_header);
+
+  assign accept = beat_valid_q;
+  assign frame_end = accept && !skip_q && (beat_last_q || beat_q == BeatW'(EventFrameBeats - 1));
+  assign malformed = !(beat_last_q && beat_q == BeatW'(EventFrameBeats - 1));
 
   // Take the header fields straight from the beat in its own cycle
   always_comb begin
     recv_hdr = recv_q;
     if (at_header) begin
-      recv_hdr.round = ev_tdata[RoundW-1:0];
-      recv_hdr.session = ev_tdata[HdrSessionLsb+:SessionW];
+      recv_hdr.round = beat_data_q[RoundW-1:0];
+      recv_hdr.session = beat_data_q[HdrSessionLsb+:SessionW];
       recv_hdr.bank_valid = gword.layer_bank_valid;
       recv_hdr.bank = gword.layer_bank;
     end
   end
 
   assign gword.layer_start = accept && at_header;
-  assign gword.layer_round = ev_tdata[RoundW-1:0];
+  assign gword.layer_round = beat_data_q[RoundW-1:0];
 
   // Receive event frames
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_q <= '0;
-    end else if (frame_end) begin
-      beat_q <= '0;
+  always_comb begin
+    beat_next = beat_q;
+    if (frame_end) begin
+      beat_next = '0;
     end else if (accept && !skip_q) begin
-      beat_q <= beat_q + BeatW'(1);
+      beat_next = beat_q + BeatW'(1);
     end
   end
 
   // Drop beats up to a last beat after reset and after a frame cut at its 18th beat
+  always_comb begin
+    skip_next = skip_q;
+    if (accept && skip_q && beat_last_q) begin
+      skip_next = 1'b0;
+    end else if (frame_end && !beat_last_q) begin
+      skip_next = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      beat_q <= '0;
       skip_q <= 1'b1;
-    end else if (accept && skip_q && ev_tlast) begin
-      skip_q <= 1'b0;
-    end else if (frame_end && !ev_tlast) begin
-      skip_q <= 1'b1;
+    end else begin
+      beat_q <= beat_next;
+      skip_q <= skip_next;
     end
   end
 
@@ -274,7 +325,7 @@ module lsc_dec_ingest
       .clk    (clk),
       .wr_en  (event_wr_en),
       .wr_addr(event_wr_addr),
-      .wr_data(ev_tdata),
+      .wr_data(beat_data_q),
       .wr_mask('1),
       .rd_en  (issue),
       .rd_addr(event_rd_addr),
@@ -288,7 +339,7 @@ module lsc_dec_ingest
       .clk    (clk),
       .wr_en  (header_wr_en),
       .wr_addr(recv_slot_q),
-      .wr_data(ev_tdata),
+      .wr_data(beat_data_q),
       .wr_mask('1),
       .rd_en  (header_rd_en),
       .rd_addr(proc_slot_q),
@@ -302,7 +353,7 @@ module lsc_dec_ingest
       .clk    (clk),
       .wr_en  (erasure_wr_en),
       .wr_addr(recv_slot_q),
-      .wr_data(ev_tdata),
+      .wr_data(beat_data_q),
       .wr_mask('1),
       .rd_en  (header_rd_en),
       .rd_addr(proc_slot_q),
@@ -329,7 +380,7 @@ module lsc_dec_ingest
   always_comb begin
     done_entry             = '0;
     done_entry.frame       = 1'b1;
-    done_entry.flush_after = recv_flush_q || cfg.flush;
+    done_entry.flush_after = recv_flush_q || flush_q;
     done_entry.gap         = recv_gap;
     done_entry.malformed   = malformed;
     done_entry.paired      = pair_found;
@@ -344,9 +395,9 @@ module lsc_dec_ingest
   ) u_mask (
       .clk       (clk),
       .rst_n     (rst_n),
-      .mask_valid(mask_valid),
-      .mask_data (mask_data),
-      .mask_last (mask_last),
+      .mask_valid(mask_valid_q),
+      .mask_data (mask_data_q),
+      .mask_last (mask_last_q),
       .pair_valid(frame_end),
       .pair_round(recv_hdr.round),
       .pair_found(pair_found),
@@ -366,7 +417,7 @@ module lsc_dec_ingest
     flush_to_tail = 1'b0;
     flush_to_proc = 1'b0;
     flush_alone   = 1'b0;
-    if (cfg.flush && !frame_end && !in_frame) begin
+    if (flush_q && !frame_end && !in_frame) begin
       if (queue_count_q > (QueuePtrW + 1)'(dequeue)) begin
         flush_to_tail = 1'b1;
       end else if (state_q == ProcFrame || (dequeue && queue_q[queue_head_q].frame)) begin
@@ -382,7 +433,7 @@ module lsc_dec_ingest
       recv_flush_q <= 1'b0;
     end else if (frame_end) begin
       recv_flush_q <= 1'b0;
-    end else if (cfg.flush && in_frame) begin
+    end else if (flush_q && in_frame) begin
       recv_flush_q <= 1'b1;
     end
   end

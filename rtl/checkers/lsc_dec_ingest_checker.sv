@@ -7,7 +7,9 @@ module lsc_dec_ingest_checker
     input logic                   rst_n,
     input logic                   ev_tvalid,
     input logic                   ev_tready,
-    input logic                   ev_tlast,
+    input logic                   next_header,
+    input logic                   beat_valid,
+    input logic                   beat_last,
     input logic                   skip,
     input logic                   at_header,
     input logic                   frame_end,
@@ -37,11 +39,11 @@ module lsc_dec_ingest_checker
   // Hold a header only while the store and the frames in flight fill 64 layers
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) && at_header && !ev_tready |-> fill >= (CountW + 1)'(StoreLayers))
+  ) && next_header && !ev_tready |-> fill >= (CountW + 1)'(StoreLayers))
   else $error("dec ingest: header held with %0d layers stored or in flight", fill);
 
   // Hold beats back only at a header
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !at_header |-> ev_tready)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !next_header |-> ev_tready)
   else $error("dec ingest: ev_tready low inside a frame");
 
   // Take no frame while beats are dropped
@@ -49,12 +51,11 @@ module lsc_dec_ingest_checker
   else $error("dec ingest: frame taken while beats are dropped");
 
   // Drop beats after a frame cut at its 18th beat
-  assert property (@(posedge clk) disable iff (!rst_n) frame_end && !ev_tlast |=> skip)
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end && !beat_last |=> skip)
   else $error("dec ingest: beats after a cut frame not dropped");
 
   // Take the bank of a layer once, with its header
-  assert property (@(posedge clk) disable iff (!rst_n)
-      layer_start |-> ev_tvalid && ev_tready && at_header)
+  assert property (@(posedge clk) disable iff (!rst_n) layer_start |-> beat_valid && at_header)
   else $error("dec ingest: layer start without a header");
 
   // Never count more layers than the store holds
@@ -92,14 +93,14 @@ module lsc_dec_ingest_checker
 
   // Cover points
   c_store_full_header :
-  cover property (@(posedge clk) disable iff (!rst_n) ev_tvalid && at_header && !ev_tready);
+  cover property (@(posedge clk) disable iff (!rst_n) ev_tvalid && next_header && !ev_tready);
 
   c_malformed :
   cover property (@(posedge clk) disable iff (!rst_n) frame_end && malformed);
 
   c_skip_after_cut :
   cover property (@(posedge clk) disable iff (!rst_n)
-      frame_end && !ev_tlast ##[1:$] skip && ev_tvalid && ev_tready && ev_tlast);
+      frame_end && !beat_last ##[1:$] skip && beat_valid && beat_last);
 
   c_mask_drop :
   cover property (@(posedge clk) disable iff (!rst_n) mask_drop);
@@ -111,7 +112,9 @@ bind lsc_dec_ingest lsc_dec_ingest_checker u_checker (
     .rst_n      (rst_n),
     .ev_tvalid  (ev_tvalid),
     .ev_tready  (ev_tready),
-    .ev_tlast   (ev_tlast),
+    .next_header(next_header),
+    .beat_valid (beat_valid_q),
+    .beat_last  (beat_last_q),
     .skip       (skip_q),
     .at_header  (at_header),
     .frame_end  (frame_end),
