@@ -115,6 +115,7 @@ module lsc_dec_grow
   logic                            find_jump;
   cluster_t                        find_next;
   logic                            root_grows;
+  state_e                          found_state;
   logic                            snap_last;
   cluster_entry_t                  merged;
   logic                            a_is_parent;
@@ -212,6 +213,21 @@ module lsc_dec_grow
       action_q == ActSnap ? cluster_t'(id_q + 1'b1) : other_cluster_q;
   assign root_grows = ctab.rdata.parity && !ctab.rdata.touches;
   assign snap_last = id_q + 1'b1 == clusters_q;
+
+  // Pick the state that follows a find from flops alone, so that the root
+  // test on the cluster table's read data only selects it
+  always_comb begin
+    found_state = StFindWait;
+    if (find_second_q) begin
+      found_state = StUnion;
+    end else if (action_q == ActSnap) begin
+      found_state = snap_last ? StSnapNext : StFindWait;
+    end else if (action_q == ActBoundary) begin
+      found_state = StBoundary;
+    end else if (action_q == ActJoin) begin
+      found_state = StJoin;
+    end
+  end
 
   // Merge two roots by rank
   always_comb begin
@@ -396,28 +412,23 @@ module lsc_dec_grow
         // Follow parent pointers to the root
         StFindWait: begin
           find_addr_q <= find_next;
+          if (root_found) begin
+            state_q <= found_state;
+          end
           if (root_found && find_second_q) begin
             root_b_q  <= find_addr_q;
             entry_b_q <= ctab.rdata;
-            state_q   <= StUnion;
           end else if (root_found && action_q == ActSnap) begin
             if (root_grows) begin
               any_grow_q <= 1'b1;
             end
             id_q <= id_q + 1'b1;
-            if (snap_last) begin
-              state_q <= StSnapNext;
-            end
           end else if (root_found) begin
             root_a_q  <= find_addr_q;
             entry_a_q <= ctab.rdata;
-            case (action_q)
-              ActBoundary: state_q <= StBoundary;
-              ActJoin: state_q <= StJoin;
-              default: begin
-                find_second_q <= 1'b1;
-              end
-            endcase
+            if (action_q == ActUnion) begin
+              find_second_q <= 1'b1;
+            end
           end
         end
 
