@@ -21,6 +21,8 @@ module lsc_dec_fifo #(
   logic [PtrW-1:0] write_ptr_q;
   logic [PtrW-1:0] read_ptr_q;
   logic [PtrW:0] level_q;
+  logic [PtrW:0] level_kept;
+  logic [PtrW:0] level_popped;
   logic pop;
 
   assign full = level_q == (PtrW + 1)'(Depth);
@@ -36,6 +38,11 @@ module lsc_dec_fifo #(
     end
   end
 
+  // Form both next levels from flops, so that pop_ready, which comes late
+  // from the port, only selects one
+  assign level_kept   = level_q + (PtrW + 1)'(push && !full);
+  assign level_popped = level_kept - (PtrW + 1)'(1);
+
   // Move pointers and level
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -49,7 +56,7 @@ module lsc_dec_fifo #(
       if (pop) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      level_q <= level_q + (PtrW + 1)'(push && !full) - (PtrW + 1)'(pop);
+      level_q <= pop ? level_popped : level_kept;
     end
   end
 
