@@ -6,6 +6,7 @@ module lsc_commit
     input  logic                           clk,
     input  logic                           rst_n,
     input  session_t                       session,
+    input  timeout_t                       record_timeout,
            lsc_cadence_if.dst              cadence,
            lsc_alloc_if.commit             alloc,
            lsc_parity_res_if.commit        parity_res,
@@ -31,17 +32,19 @@ module lsc_commit
   entry_vec_t ent_has_par;
   entry_vec_t ent_has_end;
   entry_vec_t ent_has_final;
+  entry_vec_t ent_timed_out;
 
   // Entry data
-  op_id_t     ent_op_id      [CommitEntries];
-  patch_t     ent_target     [CommitEntries];
-  pauli_t     ent_pauli      [CommitEntries];
-  xform_t     ent_xform      [CommitEntries];
-  logic       ent_par_value  [CommitEntries];
-  round_t     ent_par_round  [CommitEntries];
-  logic       ent_unreliable [CommitEntries];
-  logic       ent_time       [CommitEntries];
-  pauli_t     ent_flip       [CommitEntries];
+  op_id_t     ent_op_id       [CommitEntries];
+  patch_t     ent_target      [CommitEntries];
+  pauli_t     ent_pauli       [CommitEntries];
+  xform_t     ent_xform       [CommitEntries];
+  logic       ent_par_value   [CommitEntries];
+  round_t     ent_par_round   [CommitEntries];
+  logic       ent_unreliable  [CommitEntries];
+  logic       ent_time        [CommitEntries];
+  pauli_t     ent_flip        [CommitEntries];
+  timeout_t   ent_wait        [CommitEntries];
 
   // Record stage
   logic       rec_valid;
@@ -49,14 +52,15 @@ module lsc_commit
   entry_vec_t rec_match;
   logic       rec_final;
   logic       rec_time;
+  logic       rec_not_decoded;
   pauli_t     rec_flip;
 
   // Decode allocations per entry
   entry_vec_t alloc_hit;
-  op_id_t     alloc_op_id    [CommitEntries];
-  patch_t     alloc_target   [CommitEntries];
-  pauli_t     alloc_pauli    [CommitEntries];
-  xform_t     alloc_xform    [CommitEntries];
+  op_id_t     alloc_op_id     [CommitEntries];
+  patch_t     alloc_target    [CommitEntries];
+  pauli_t     alloc_pauli     [CommitEntries];
+  xform_t     alloc_xform     [CommitEntries];
 
   always_comb begin
     alloc_hit = '0;
@@ -116,11 +120,12 @@ module lsc_commit
   end
 
   always_ff @(posedge clk) begin
-    rec_session_ok <= cor_tdata[RecSessionLsb+:SessionW] == session;
-    rec_match      <= cor_match;
-    rec_final      <= cor_tdata[RecFinalBit];
-    rec_time       <= cor_tdata[RecTimeBit];
-    rec_flip       <= {cor_tdata[RecFrameXBit], cor_tdata[RecFrameZBit]};
+    rec_session_ok  <= cor_tdata[RecSessionLsb+:SessionW] == session;
+    rec_match       <= cor_match;
+    rec_final       <= cor_tdata[RecFinalBit];
+    rec_time        <= cor_tdata[RecTimeBit];
+    rec_not_decoded <= cor_tdata[RecNotDecodedBit];
+    rec_flip        <= {cor_tdata[RecFrameXBit], cor_tdata[RecFrameZBit]};
   end
 
   // Take the record or drop it
@@ -276,7 +281,7 @@ module lsc_commit
         outcome                    = ent_par_value[e] ^ ent_time[e] ^ rec_time;
         rec_commit_data.op_id      = ent_op_id[e];
         rec_commit_data.outcome    = outcome;
-        rec_commit_data.unreliable = ent_unreliable[e];
+        rec_commit_data.unreliable = ent_unreliable[e] || rec_not_decoded;
         rec_commit_data.round      = ent_par_round[e];
         rec_upd.patch              = ent_target[e];
         rec_upd.pauli              = (outcome ? ent_pauli[e] : PauliI) ^ ent_flip[e] ^ rec_flip;
@@ -356,6 +361,34 @@ module lsc_commit
     end
   end
 
+  // Time out an entry whose final record has not come by the T-th boundary
+  // after its last active round closed. An end report in a phase-0 cycle
+  // closed its round in the cycle before, so that boundary already counts.
+  entry_vec_t closed_now;
+  entry_vec_t timeout_now;
+  timeout_t wait_next[CommitEntries];
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      closed_now[e] = ent_has_end[e] || end_hit[e];
+      wait_next[e]  = end_hit[e] ? '0 : ent_wait[e];
+      if (cadence.boundary && closed_now[e] && wait_next[e] != '1) begin
+        wait_next[e] = wait_next[e] + 1'b1;
+      end
+      timeout_now[e] = cadence.boundary && ent_valid[e] && closed_now[e] && !final_now[e]
+          && wait_next[e] >= record_timeout;
+    end
+  end
+
+  // Count a timed-out entry when it commits, which is one per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events.record_timeout <= 1'b0;
+    end else begin
+      events.record_timeout <= |(commit_vec & ent_timed_out);
+    end
+  end
+
   // Update entry state
   entry_vec_t valid_kept;
   entry_vec_t valid_next;
@@ -369,11 +402,13 @@ module lsc_commit
       ent_has_par   <= '0;
       ent_has_end   <= '0;
       ent_has_final <= '0;
+      ent_timed_out <= '0;
     end else begin
       ent_valid     <= valid_next;
       ent_has_par   <= ~alloc_hit & (ent_has_par | par_hit);
       ent_has_end   <= ~alloc_hit & (ent_has_end | end_hit);
-      ent_has_final <= ~alloc_hit & final_now;
+      ent_has_final <= ~alloc_hit & (final_now | timeout_now);
+      ent_timed_out <= ~alloc_hit & (ent_timed_out | timeout_now);
     end
   end
 
@@ -388,10 +423,13 @@ module lsc_commit
         ent_unreliable[e] <= 1'b0;
         ent_time[e]       <= 1'b0;
         ent_flip[e]       <= PauliI;
+        ent_wait[e]       <= '0;
       end else begin
-        ent_time[e]       <= time_now[e];
-        ent_flip[e]       <= flip_now[e];
-        ent_unreliable[e] <= ent_unreliable[e] || era_hit[e] || (par_hit[e] && par_erased[e]);
+        ent_time[e] <= time_now[e];
+        ent_flip[e] <= flip_now[e];
+        ent_wait[e] <= wait_next[e];
+        ent_unreliable[e] <= ent_unreliable[e] || era_hit[e] || (par_hit[e] && par_erased[e])
+            || (take_vec[e] && rec_not_decoded) || timeout_now[e];
         if (par_hit[e]) begin
           ent_par_value[e] <= par_value[e];
           ent_par_round[e] <= par_round[e];

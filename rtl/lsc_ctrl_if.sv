@@ -9,6 +9,7 @@ interface lsc_ctrl_if;
   round_t                start_round;
   phase_t                deadline;
   logic       [     7:0] link_timeout;
+  timeout_t              record_timeout;
   patch_cfg_t            patch          [NumPatches];
   logic                  push_valid;
   instr_t                push_instr;
@@ -28,6 +29,7 @@ interface lsc_ctrl_if;
       output start_round,
       output deadline,
       output link_timeout,
+      output record_timeout,
       output patch,
       output push_valid,
       output push_instr,

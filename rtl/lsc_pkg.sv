@@ -29,6 +29,9 @@ package lsc_pkg;
   localparam int unsigned LinkTimeoutMin = 8;
   localparam int unsigned LinkTimeoutReset = 16;
   localparam int unsigned DistanceMin = 3;
+  localparam int unsigned RecordTimeoutW = 12;
+  localparam int unsigned RecordTimeoutMin = 1;
+  localparam int unsigned RecordTimeoutReset = 256;
 
   // Widths
   localparam int unsigned PatchW = $clog2(NumPatches);
@@ -66,6 +69,7 @@ package lsc_pkg;
   typedef logic [GateW-1:0] gate_t;
   typedef logic [ActionW-1:0] action_t;
   typedef logic [WordBits-1:0] word_t;
+  typedef logic [RecordTimeoutW-1:0] timeout_t;
   typedef logic [NumWords-1:0] word_vec_t;
 
   // Pauli as {x, z}
@@ -194,6 +198,7 @@ package lsc_pkg;
   localparam int unsigned RecTimeBit = 9;
   localparam int unsigned RecFrameXBit = 10;
   localparam int unsigned RecFrameZBit = 11;
+  localparam int unsigned RecNotDecodedBit = 12;
   localparam int unsigned RecSessionLsb = 16;
 
   // Event frame header

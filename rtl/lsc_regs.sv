@@ -25,7 +25,7 @@ module lsc_regs
 );
 
   localparam int unsigned CountW = 16;
-  localparam int unsigned NumCounters = 10;
+  localparam int unsigned NumCounters = 11;
   localparam int unsigned IncW = 3;
   localparam int unsigned LinkErrMax = 4;
   // Link errors of a cycle: one per link from the link unit, one from the
@@ -67,7 +67,8 @@ module lsc_regs
     RegPatchRange,
     RegPatchCfg,
     RegOutcome,
-    RegMap
+    RegMap,
+    RegRecordTimeout
   } reg_e;
 
   typedef enum logic [3:0] {
@@ -80,7 +81,8 @@ module lsc_regs
     CntSyncErr,
     CntPushRefused,
     CntMapConflict,
-    CntLinkErr
+    CntLinkErr,
+    CntRecordTimeout
   } counter_e;
 
   typedef logic [CountW-1:0] count_t;
@@ -149,6 +151,7 @@ module lsc_regs
   round_t                           start_round_new;
   phase_t                           deadline_new;
   logic             [          7:0] link_timeout_new;
+  timeout_t                         record_timeout_new;
   logic             [         31:0] instr_lo_new;
   logic             [         31:0] instr_hi_new;
   logic             [NumCauses-1:0] irq_enable_new;
@@ -168,15 +171,16 @@ module lsc_regs
   round_t                           start_round_q;
   phase_t                           deadline_q;
   logic             [          7:0] link_timeout_q;
+  timeout_t                         record_timeout_q;
   logic             [         31:0] instr_lo_q;
   logic             [         31:0] instr_hi_q;
   refuse_e                          refuse_q;
-  patch_cfg_t                       patch_q          [ NumPatches];
+  patch_cfg_t                       patch_q            [ NumPatches];
   logic             [NumCauses-1:0] irq_status_q;
   logic             [NumCauses-1:0] irq_enable_q;
   logic             [NumCauses-1:0] causes;
-  count_t                           counter_q        [NumCounters];
-  inc_t                             counter_inc      [NumCounters];
+  count_t                           counter_q          [NumCounters];
+  inc_t                             counter_inc        [NumCounters];
   logic                             conflict_q;
   logic                             conflict_rise;
   logic                             log_overflow_q;
@@ -220,6 +224,7 @@ module lsc_regs
             8'h0D:   decode_sel = RegLogStatus;
             8'h0E:   decode_sel = RegIrqStatus;
             8'h0F:   decode_sel = RegIrqEnable;
+            8'h1B:   decode_sel = RegRecordTimeout;
             default: decode_sel = RegNone;
           endcase
         end
@@ -314,6 +319,7 @@ module lsc_regs
       RegStartRound: old_value[RoundW-1:0] = start_round_q;
       RegDeadline: old_value[PhaseW-1:0] = deadline_q;
       RegLinkTimeout: old_value[7:0] = link_timeout_q;
+      RegRecordTimeout: old_value[RecordTimeoutW-1:0] = record_timeout_q;
       RegStatus: begin
         old_value[RoundW-1:0] = ctrl.round;
         old_value[16+:PhaseW] = ctrl.phase;
@@ -377,6 +383,8 @@ module lsc_regs
   assign deadline_new = (deadline_q & ~byte_mask[PhaseW-1:0])
       | (wdata[PhaseW-1:0] & byte_mask[PhaseW-1:0]);
   assign link_timeout_new = (link_timeout_q & ~byte_mask[7:0]) | (wdata[7:0] & byte_mask[7:0]);
+  assign record_timeout_new = (record_timeout_q & ~byte_mask[RecordTimeoutW-1:0])
+      | (wdata[RecordTimeoutW-1:0] & byte_mask[RecordTimeoutW-1:0]);
   assign instr_lo_new = (instr_lo_q & ~byte_mask) | (wdata & byte_mask);
   assign instr_hi_new = (instr_hi_q & ~byte_mask) | (wdata & byte_mask);
   assign irq_enable_new = (irq_enable_q & ~byte_mask[NumCauses-1:0])
@@ -392,6 +400,7 @@ module lsc_regs
         range_error = deadline_new < PhaseW'(DeadlineMin) || deadline_new > PhaseW'(DeadlineMax);
       end
       RegLinkTimeout: range_error = link_timeout_new < 8'(LinkTimeoutMin);
+      RegRecordTimeout: range_error = record_timeout_new < timeout_t'(RecordTimeoutMin);
       RegPatchRange: begin
         range_error = RangeW'(range_new.base) + RangeW'(range_new.count) > RangeW'(NumSlots);
       end
@@ -432,6 +441,7 @@ module lsc_regs
       start_round_q <= '0;
       deadline_q <= PhaseW'(DeadlineReset);
       link_timeout_q <= 8'(LinkTimeoutReset);
+      record_timeout_q <= timeout_t'(RecordTimeoutReset);
       instr_lo_q <= '0;
       instr_hi_q <= '0;
       refuse_q <= RefuseNone;
@@ -449,6 +459,7 @@ module lsc_regs
           RegStartRound: start_round_q <= start_round_new;
           RegDeadline: deadline_q <= deadline_new;
           RegLinkTimeout: link_timeout_q <= link_timeout_new;
+          RegRecordTimeout: record_timeout_q <= record_timeout_new;
           RegInstrLo: instr_lo_q <= instr_lo_new;
           RegInstrHi: instr_hi_q <= instr_hi_new;
           RegIrqEnable: irq_enable_q <= irq_enable_new;
@@ -485,6 +496,7 @@ module lsc_regs
   assign ctrl.start_round = start_round_q;
   assign ctrl.deadline = deadline_q;
   assign ctrl.link_timeout = link_timeout_q;
+  assign ctrl.record_timeout = record_timeout_q;
   assign ctrl.patch = patch_q;
   assign ctrl.push_valid = push;
   assign ctrl.push_instr = {push_hi, instr_lo_q};
@@ -545,6 +557,7 @@ module lsc_regs
     // Every link error counts, up to four in a cycle
     counter_inc[CntLinkErr] = (link_errors > LinkSumW'(LinkErrMax)) ?
         inc_t'(LinkErrMax) : inc_t'(link_errors);
+    counter_inc[CntRecordTimeout] = inc_t'(events.record_timeout);
   end
 
   always_comb begin
@@ -594,7 +607,7 @@ module lsc_regs
     causes[CauseMapConflict] = conflict_rise;
     causes[CauseQueue] = refused;
     causes[CauseLogOverflow] = log_overflow;
-    causes[CauseDecoder] = events.decoder_error;
+    causes[CauseDecoder] = events.decoder_error || events.record_timeout;
     causes[CauseLink] = link_errors != '0;
     causes[CauseSync] = events.sync_error;
   end

@@ -140,21 +140,22 @@ module lsc_top
   );
 
   lsc_commit u_commit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .session   (ctrl.session_active),
-      .cadence   (cadence.dst),
-      .alloc     (alloc.commit),
-      .parity_res(parity_res.commit),
-      .otab_push (otab_push.commit),
-      .otab_cond (otab_cond.commit),
-      .otab_regs (otab_regs.commit),
-      .frame     (frame.reader),
-      .commit_bus(commit_bus.src),
-      .events    (events.commit),
-      .cor_tvalid(cor_tvalid),
-      .cor_tready(cor_tready),
-      .cor_tdata (cor_tdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .session       (ctrl.session_active),
+      .record_timeout(ctrl.record_timeout),
+      .cadence       (cadence.dst),
+      .alloc         (alloc.commit),
+      .parity_res    (parity_res.commit),
+      .otab_push     (otab_push.commit),
+      .otab_cond     (otab_cond.commit),
+      .otab_regs     (otab_regs.commit),
+      .frame         (frame.reader),
+      .commit_bus    (commit_bus.src),
+      .events        (events.commit),
+      .cor_tvalid    (cor_tvalid),
+      .cor_tready    (cor_tready),
+      .cor_tdata     (cor_tdata)
   );
 
   lsc_frame u_frame (
