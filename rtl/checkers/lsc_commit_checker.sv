@@ -3,39 +3,43 @@
 module lsc_commit_checker
   import lsc_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input session_t            session,
-    input logic     [EntryW:0] free_count,
-    input entry_t              free_idx     [NumCtx],
-    input logic                alloc_valid  [NumCtx],
-    input entry_t              alloc_entry  [NumCtx],
-    input op_id_t              alloc_op_id  [NumCtx],
-    input logic                par_valid    [NumCtx],
-    input entry_t              par_entry    [NumCtx],
-    input logic                end_valid    [NumCtx],
-    input entry_t              end_entry    [NumCtx],
-    input logic                set_valid,
-    input op_id_t              set_id,
-    input logic                commit_valid,
-    input op_id_t              commit_id,
-    input logic                table_valid,
-    input op_id_t              table_id,
-    input logic                decoder_error,
-    input logic                cor_tvalid,
-    input logic                cor_tready,
-    input logic     [    31:0] cor_tdata,
-    input logic                boundary,
-    input logic                era_valid    [NumCtx],
-    input entry_t              era_entry    [NumCtx],
-    input round_t              round,
-    input logic                retire_valid,
-    input logic                retire_ready,
-    input op_id_t              retire_id,
-    input logic                retire_frees,
-    input entry_t              retire_entry,
-    input logic                regular_valid,
-    input commit_t             commit_data
+    input logic                         clk,
+    input logic                         rst_n,
+    input session_t                     session,
+    input logic     [         EntryW:0] free_count,
+    input entry_t                       free_idx      [NumCtx],
+    input logic                         alloc_valid   [NumCtx],
+    input entry_t                       alloc_entry   [NumCtx],
+    input op_id_t                       alloc_op_id   [NumCtx],
+    input logic                         par_valid     [NumCtx],
+    input entry_t                       par_entry     [NumCtx],
+    input logic                         end_valid     [NumCtx],
+    input entry_t                       end_entry     [NumCtx],
+    input logic                         set_valid,
+    input op_id_t                       set_id,
+    input logic                         commit_valid,
+    input op_id_t                       commit_id,
+    input logic                         table_valid,
+    input op_id_t                       table_id,
+    input logic                         decoder_error,
+    input logic                         cor_tvalid,
+    input logic                         cor_tready,
+    input logic     [             31:0] cor_tdata,
+    input logic                         boundary,
+    input logic                         era_valid     [NumCtx],
+    input entry_t                       era_entry     [NumCtx],
+    input round_t                       round,
+    input logic                         retire_valid,
+    input logic                         retire_ready,
+    input op_id_t                       retire_id,
+    input logic                         retire_frees,
+    input entry_t                       retire_entry,
+    input logic                         regular_valid,
+    input commit_t                      commit_data,
+    input phase_t                       phase,
+    input timeout_t                     record_timeout,
+    input logic     [CommitEntries-1:0] timeout_vec,
+    input logic                         timeout_event
 );
 
   localparam int unsigned RecordStages = 2;
@@ -55,6 +59,7 @@ module lsc_commit_checker
   logic       rec_final      [ RecordStages];
   logic       rec_bad_session[ RecordStages];
   logic       rec_known      [ RecordStages];
+  logic       rec_not_decoded[ RecordStages];
 
   // Retire handshake
   localparam int unsigned RetireW = OpIdW + 1 + EntryW;
@@ -245,21 +250,65 @@ module lsc_commit_checker
     rec_final[0]       <= cor_tdata[RecFinalBit];
     rec_bad_session[0] <= cor_tdata[RecSessionLsb+:SessionW] != session;
     rec_known[0]       <= cor_known;
+    rec_not_decoded[0] <= cor_tdata[RecNotDecodedBit];
     for (int s = 1; s < RecordStages; s++) begin
       rec_id[s]          <= rec_id[s-1];
       rec_final[s]       <= rec_final[s-1];
       rec_bad_session[s] <= rec_bad_session[s-1];
       rec_known[s]       <= rec_known[s-1];
+      rec_not_decoded[s] <= rec_not_decoded[s-1];
+    end
+  end
+
+  // Count the boundaries since each entry's last active round closed, an end
+  // report in a phase-0 cycle counting that boundary, and find the timeouts
+  // due at this boundary. The unit decides on a record a cycle before this
+  // checker's take, so a final record in the first stage also keeps its
+  // entry from timing out.
+  timeout_t   waited      [CommitEntries];
+  timeout_t   waited_now  [CommitEntries];
+  entry_vec_t end_now;
+  entry_vec_t final_near;
+  entry_vec_t due;
+  entry_vec_t timed_out;
+  entry_vec_t timed_out_q;
+  entry_vec_t not_decoded;
+
+  always_comb begin
+    end_now = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (end_valid[c]) begin
+        end_now[end_entry[c]] = 1'b1;
+      end
+    end
+    for (int e = 0; e < CommitEntries; e++) begin
+      final_near[e] = (take_hit[e] && rec_final[RecordStages-1])
+          || (rec_valid[0] && rec_final[0] && !rec_bad_session[0] && live_id[e] == rec_id[0]);
+      waited_now[e] = end_now[e] ? '0 : waited[e];
+      if (boundary && (got_end[e] || end_now[e]) && waited_now[e] != '1) begin
+        waited_now[e] += 1'b1;
+      end
+      due[e] = boundary && held[e] && (got_end[e] || end_now[e]) && !got_final[e]
+          && !timed_out[e] && !final_near[e] && waited_now[e] >= record_timeout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    timed_out_q <= timed_out;
+    for (int e = 0; e < CommitEntries; e++) begin
+      waited[e] <= waited_now[e];
     end
   end
 
   // Track entries from allocation to commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live      <= '0;
-      got_par   <= '0;
-      got_end   <= '0;
-      got_final <= '0;
+      live        <= '0;
+      got_par     <= '0;
+      got_end     <= '0;
+      got_final   <= '0;
+      timed_out   <= '0;
+      not_decoded <= '0;
     end else begin
       for (int e = 0; e < CommitEntries; e++) begin
         if (commit_hit[e]) begin
@@ -267,6 +316,12 @@ module lsc_commit_checker
         end
         if (take_hit[e] && rec_final[RecordStages-1]) begin
           got_final[e] <= 1'b1;
+        end
+        if (due[e]) begin
+          timed_out[e] <= 1'b1;
+        end
+        if (take_hit[e] && rec_not_decoded[RecordStages-1]) begin
+          not_decoded[e] <= 1'b1;
         end
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -279,14 +334,42 @@ module lsc_commit_checker
       end
       for (int k = 0; k < NumCtx; k++) begin
         if (alloc_valid[k]) begin
-          live[alloc_entry[k]]      <= 1'b1;
-          got_par[alloc_entry[k]]   <= 1'b0;
-          got_end[alloc_entry[k]]   <= 1'b0;
-          got_final[alloc_entry[k]] <= 1'b0;
+          live[alloc_entry[k]]        <= 1'b1;
+          got_par[alloc_entry[k]]     <= 1'b0;
+          got_end[alloc_entry[k]]     <= 1'b0;
+          got_final[alloc_entry[k]]   <= 1'b0;
+          timed_out[alloc_entry[k]]   <= 1'b0;
+          not_decoded[alloc_entry[k]] <= 1'b0;
         end
       end
     end
   end
+
+  // Record timeout and not-decoded records
+  a_timeout_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_vec == due)
+  else $error("commit: timeouts %h where the boundary count gives %h", timeout_vec, due);
+
+  a_timeout_unreliable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (commit_hit & (timed_out | not_decoded)) != '0 |-> commit_data.unreliable)
+  else
+    $error(
+        "commit: operation %0d committed reliable after a timeout or a not-decoded record",
+        commit_id
+    );
+
+  a_timeout_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_event == ((commit_hit & timed_out) != '0))
+  else $error("commit: record timeout event %0b disagrees with the commit", timeout_event);
+
+  // Timeouts of one boundary commit by phase 32, so their broadcasts are
+  // valid by phase 33
+  a_timeout_by_phase_32 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == 6'd33 |-> (live & timed_out & ~commit_hit) == '0)
+  else $error("commit: timed-out entries %h not committed by phase 32", live & timed_out);
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NumCtx; k++) begin
@@ -334,12 +417,13 @@ module lsc_commit_checker
       rec_valid[RecordStages-1] && !rec_known[RecordStages-1] |-> decoder_error);
 
   a_take_held_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> (take_hit & ~got_final) != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> (take_hit & ~(got_final | timed_out_q)) != '0);
 
   a_drop_has_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
       decoder_error |-> rec_bad_session[RecordStages-1] || !rec_known[RecordStages-1]
-      || (id_hit & ~got_final) == '0);
+      || (id_hit & ~(got_final | timed_out_q)) == '0);
 
   // Exactly-once commit
   a_commit_held_entry :
@@ -348,7 +432,7 @@ module lsc_commit_checker
   a_commit_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && !retired_q |-> (commit_hit & ~(got_par & got_end)) == '0
-      && (commit_hit & ~(got_final | (rec_final[RecordStages-1] ? take_hit : '0))) == '0);
+      && (commit_hit & ~(got_final | timed_out | (rec_final[RecordStages-1] ? take_hit : '0))) == '0);
 
   // Allocation and free list. An allocation reaches the list one cycle late.
   logic alloc_any;
@@ -431,7 +515,8 @@ module lsc_commit_checker
       final_pending |= rec_valid[s] && rec_final[s] && !rec_bad_session[s] && rec_id[s] == cor_id;
     end
     for (int e = 0; e < CommitEntries; e++) begin
-      prompt_hit[e] = held[e] && live_id[e] == cor_id && got_par[e] && got_end[e] && !got_final[e];
+      prompt_hit[e] = held[e] && live_id[e] == cor_id && got_par[e] && got_end[e] && !got_final[e]
+          && !timed_out[e] && !due[e];
     end
   end
 
@@ -577,37 +662,41 @@ module lsc_commit_checker
 endmodule
 
 bind lsc_commit lsc_commit_checker u_commit_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .session      (session),
-    .free_count   (alloc.free_count),
-    .free_idx     (alloc.free_idx),
-    .alloc_valid  (alloc.valid),
-    .alloc_entry  (alloc.entry),
-    .alloc_op_id  (alloc.op_id),
-    .par_valid    (parity_res.par_valid),
-    .par_entry    (parity_res.par_entry),
-    .end_valid    (parity_res.end_valid),
-    .end_entry    (parity_res.end_entry),
-    .set_valid    (otab_push.set_valid),
-    .set_id       (otab_push.set_id),
-    .commit_valid (commit_bus.valid),
-    .commit_id    (commit_bus.data.op_id),
-    .table_valid  (commit_any),
-    .table_id     (commit_data.op_id),
-    .decoder_error(events.decoder_error),
-    .cor_tvalid   (cor_tvalid),
-    .cor_tready   (cor_tready),
-    .cor_tdata    (cor_tdata),
-    .boundary     (cadence.boundary),
-    .era_valid    (parity_res.era_valid),
-    .era_entry    (parity_res.era_entry),
-    .round        (cadence.round),
-    .retire_valid (alloc.retire_valid),
-    .retire_ready (alloc.retire_ready),
-    .retire_id    (alloc.retire_op_id),
-    .retire_frees (alloc.retire_entry_valid),
-    .retire_entry (alloc.retire_entry),
-    .regular_valid(|commit_vec),
-    .commit_data  (commit_bus.data)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .session       (session),
+    .free_count    (alloc.free_count),
+    .free_idx      (alloc.free_idx),
+    .alloc_valid   (alloc.valid),
+    .alloc_entry   (alloc.entry),
+    .alloc_op_id   (alloc.op_id),
+    .par_valid     (parity_res.par_valid),
+    .par_entry     (parity_res.par_entry),
+    .end_valid     (parity_res.end_valid),
+    .end_entry     (parity_res.end_entry),
+    .set_valid     (otab_push.set_valid),
+    .set_id        (otab_push.set_id),
+    .commit_valid  (commit_bus.valid),
+    .commit_id     (commit_bus.data.op_id),
+    .table_valid   (commit_any),
+    .table_id      (commit_data.op_id),
+    .decoder_error (events.decoder_error),
+    .cor_tvalid    (cor_tvalid),
+    .cor_tready    (cor_tready),
+    .cor_tdata     (cor_tdata),
+    .boundary      (cadence.boundary),
+    .era_valid     (parity_res.era_valid),
+    .era_entry     (parity_res.era_entry),
+    .round         (cadence.round),
+    .retire_valid  (alloc.retire_valid),
+    .retire_ready  (alloc.retire_ready),
+    .retire_id     (alloc.retire_op_id),
+    .retire_frees  (alloc.retire_entry_valid),
+    .retire_entry  (alloc.retire_entry),
+    .regular_valid (|commit_vec),
+    .commit_data   (commit_bus.data),
+    .phase         (cadence.phase),
+    .record_timeout(record_timeout),
+    .timeout_vec   (timeout_now),
+    .timeout_event (events.record_timeout)
 );

@@ -3,7 +3,7 @@
 module lsc_regs_checker
   import lsc_pkg::*;
 #(
-    parameter int unsigned NumCounters = 10
+    parameter int unsigned NumCounters = 11
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -44,7 +44,8 @@ module lsc_regs_checker
     input logic    [      NumLinks-1:0] sched_link_error,
     input logic    [ParityLinkErrW-1:0] parity_link_errors,
     input logic    [              15:0] link_count,
-    input logic                         link_count_write
+    input logic                         link_count_write,
+    input logic                         record_timeout
 );
 
   localparam int unsigned LevelW = $clog2(LogDepth) + 1;
@@ -161,11 +162,14 @@ module lsc_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) link_events != '0 |=> irq_status[CauseLink])
   else $error("regs: link error did not raise the link cause");
 
+  assert property (@(posedge clk) disable iff (!rst_n) record_timeout |=> irq_status[CauseDecoder])
+  else $error("regs: record timeout did not raise the decoder cause");
+
   // Cover points of the test plan
 
   // Register kinds and counters as lsc_regs numbers them. Keep them in step
   // with its reg_e and counter_e, which are local to that module.
-  localparam int unsigned NumKinds = 22;
+  localparam int unsigned NumKinds = 23;
   localparam int unsigned Around = 4;
   localparam logic [4:0] KindNone = 5'd0;
   localparam logic [4:0] KindDeadline = 5'd4;
@@ -174,11 +178,12 @@ module lsc_regs_checker
   localparam logic [4:0] KindCounter = 5'd17;
   localparam logic [4:0] KindPatchRange = 5'd18;
   localparam logic [4:0] KindPatchCfg = 5'd19;
+  localparam logic [4:0] KindRecordTimeout = 5'd22;
   localparam int unsigned CounterBeatTag = 3;
   localparam int unsigned CounterDecoderErr = 5;
 
   // Register kinds that software can write, indexed by kind
-  localparam logic [NumKinds-1:0] WritableKinds = 22'h2F_C5BC;
+  localparam logic [NumKinds-1:0] WritableKinds = 23'h6F_C5BC;
 
   // Note the register kinds written since reset
   logic [NumKinds-1:0] written_kinds;
@@ -216,6 +221,13 @@ module lsc_regs_checker
     c_link_timeout_value :
     cover property (@(posedge clk) disable iff (!rst_n)
         write && reg_kind == KindLinkTimeout && strb[0] && wdata[7:0] == (t < 20 ? 8'(t) : 8'hFF));
+  end
+
+  for (genvar t = 0; t < 3; t++) begin : g_record_timeout
+    c_record_timeout_value :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        write && reg_kind == KindRecordTimeout && strb[1:0] == '1
+        && wdata[RecordTimeoutW-1:0] == (t == 0 ? '0 : t == 1 ? 12'd1 : '1));
   end
 
   for (genvar d = 0; d < 16; d++) begin : g_distance
@@ -505,5 +517,6 @@ bind lsc_regs lsc_regs_checker u_checker (
     .sched_link_error  (events.sched_link_error),
     .parity_link_errors(events.parity_link_errors),
     .link_count        (counter_q[CntLinkErr]),
-    .link_count_write  (write && reg_sel == RegCounter && counter_sel == CounterW'(CntLinkErr))
+    .link_count_write  (write && reg_sel == RegCounter && counter_sel == CounterW'(CntLinkErr)),
+    .record_timeout    (events.record_timeout)
 );
