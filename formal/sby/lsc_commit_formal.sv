@@ -31,6 +31,8 @@ module lsc_commit_formal
     input logic                      retire_entry_valid,
     input entry_t                    retire_entry,
     input round_t                    round,
+    input logic                      boundary,
+    input timeout_t                  record_timeout,
     input op_id_t                    watch_id
 );
 
@@ -49,28 +51,29 @@ module lsc_commit_formal
   logic cor_tready;
 
   lsc_commit u_commit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .session   (session),
-      .cadence   (cadence),
-      .alloc     (alloc),
-      .parity_res(parity_res),
-      .otab_push (otab_push),
-      .otab_cond (otab_cond),
-      .otab_regs (otab_regs),
-      .frame     (frame),
-      .commit_bus(commit_bus),
-      .events    (events),
-      .cor_tvalid(cor_tvalid),
-      .cor_tready(cor_tready),
-      .cor_tdata (cor_tdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .session       (session),
+      .record_timeout(record_timeout),
+      .cadence       (cadence),
+      .alloc         (alloc),
+      .parity_res    (parity_res),
+      .otab_push     (otab_push),
+      .otab_cond     (otab_cond),
+      .otab_regs     (otab_regs),
+      .frame         (frame),
+      .commit_bus    (commit_bus),
+      .events        (events),
+      .cor_tvalid    (cor_tvalid),
+      .cor_tready    (cor_tready),
+      .cor_tdata     (cor_tdata)
   );
 
   // Drive the unit's inputs
   assign cadence.running = 1'b0;
   assign cadence.round = round;
   assign cadence.phase = '0;
-  assign cadence.boundary = 1'b0;
+  assign cadence.boundary = boundary;
   assign cadence.deadline = 1'b0;
   assign cadence.drain = 1'b0;
   assign cadence.open_round = '0;
@@ -219,6 +222,39 @@ module lsc_commit_formal
     end
   end
 
+  // Count the boundaries since each entry's last active round closed. An end
+  // report in a phase-0 cycle counts that boundary. An entry with no final
+  // record times out at the boundary that brings the count to the timeout.
+  timeout_t   waited    [CommitEntries];
+  timeout_t   waited_now[CommitEntries];
+  entry_vec_t end_now;
+  entry_vec_t closed;
+  entry_vec_t due;
+
+  always_comb begin
+    end_now = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (end_valid[c]) begin
+        end_now[end_entry[c]] = 1'b1;
+      end
+    end
+    for (int e = 0; e < CommitEntries; e++) begin
+      closed[e] = got_end[e] || end_now[e];
+      waited_now[e] = end_now[e] ? '0 : waited[e];
+      if (boundary && closed[e] && (waited_now[e] != '1)) begin
+        waited_now[e] = waited_now[e] + 1'b1;
+      end
+      due[e] = boundary && held[e] && closed[e] && !got_final[e]
+          && (waited_now[e] >= record_timeout);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      waited[e] <= waited_now[e];
+    end
+  end
+
   // Track entries from allocation to commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -228,7 +264,7 @@ module lsc_commit_formal
       got_final <= '0;
     end else begin
       live      <= live & ~commit_hit;
-      got_final <= got_final | final_hit;
+      got_final <= got_final | final_hit | due;
       for (int c = 0; c < NumCtx; c++) begin
         if (par_valid[c]) begin
           got_par[par_entry[c]] <= 1'b1;
@@ -394,7 +430,9 @@ module lsc_commit_formal
           && (!held[e] || (u_commit.ent_op_id[e] == live_id[e]))
           && (!held[e] || (u_commit.ent_has_par[e] == got_par[e]))
           && (!held[e] || (u_commit.ent_has_end[e] == got_end[e]))
-          && (!held[e] || !u_commit.ent_has_final[e] || got_final[e]);
+          && (!held[e] || !u_commit.ent_has_final[e] || got_final[e])
+          && (!held[e] || !got_end[e] || (u_commit.ent_wait[e] == waited[e]))
+          && (!u_commit.ent_timed_out[e] || u_commit.ent_has_final[e]);
     end
   end
 
@@ -460,13 +498,32 @@ module lsc_commit_formal
         || !u_commit.rec_final || (rec_held & ~got_final) == '0);
   end
 
+  // Know a final record of a held entry in the entry or in the record stage
+  entry_vec_t final_known;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      final_known[e] = !held[e] || !got_final[e] || u_commit.ent_has_final[e]
+          || (u_commit.rec_valid && u_commit.rec_session_ok && u_commit.rec_final && rec_held[e]);
+    end
+  end
+
+  always_comb begin
+    l_final_known : assert (!rst_n || final_known == '1);
+  end
+
   // Commit only an ID that holds an entry, so once per allocation, unless it
   // is the retire of the previous cycle
   always_comb begin
     a_commit_held_entry : assert (!rst_n || !commit_bus.valid || retired_q || commit_hit != '0);
   end
 
-  // Commit only after the parity, the end and a final record
+  // Time out exactly the entries due at this boundary
+  always_comb begin
+    a_timeout_when_due : assert (!rst_n || (u_commit.timeout_now == due));
+  end
+
+  // Commit only after the parity, the end and a final record or a timeout
   always_comb begin
     a_commit_complete :
     assert (!rst_n || !commit_bus.valid || retired_q
@@ -541,7 +598,7 @@ module lsc_commit_formal
   logic   prompt_q   [2];
   op_id_t prompt_id;
 
-  assign prompt_now = (final_hit & held & got_par & got_end & ~got_final) != '0;
+  assign prompt_now = (final_hit & held & got_par & got_end & ~got_final & ~due) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -628,6 +685,10 @@ module lsc_commit_formal
 
   always_comb begin
     c_retire_entry : cover (rst_n && retired_q && retire_fields_q[EntryW]);
+  end
+
+  always_comb begin
+    c_timeout_commit : cover (rst_n && u_commit.events.record_timeout);
   end
 
   always_comb begin
