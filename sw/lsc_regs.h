@@ -32,6 +32,8 @@
 #define LSC_CNT_PUSH_REFUSED  0x05Cu
 #define LSC_CNT_MAP_CONFLICT  0x060u
 #define LSC_CNT_LINK_ERR      0x064u
+#define LSC_CNT_RECORD_TIMEOUT 0x068u
+#define LSC_RECORD_TIMEOUT    0x06Cu
 #define LSC_PATCH_RANGE(p)    (0x080u + 8u * (uint32_t)(p))
 #define LSC_PATCH_CFG(p)      (0x084u + 8u * (uint32_t)(p))
 #define LSC_OUTCOME(i)        (0x400u + 4u * (uint32_t)(i))
@@ -49,6 +51,8 @@
 #define LSC_DEADLINE_MIN      1u
 #define LSC_DEADLINE_MAX      60u
 #define LSC_LINK_TIMEOUT_MIN  8u
+#define LSC_RECORD_TIMEOUT_MIN 1u
+#define LSC_RECORD_TIMEOUT_MAX 4095u
 #define LSC_DISTANCE_MIN      3u
 #define LSC_DISTANCE_MAX      15u
 #define LSC_COUNTER_MAX       0xFFFFu
@@ -59,6 +63,7 @@
 #define LSC_START_ROUND_RESET     0x00000000u
 #define LSC_DEADLINE_RESET        48u
 #define LSC_LINK_TIMEOUT_RESET    16u
+#define LSC_RECORD_TIMEOUT_RESET  256u
 #define LSC_STATUS_RESET          0x00000000u
 #define LSC_INSTR_LO_RESET        0x00000000u
 #define LSC_INSTR_HI_RESET        0x00000000u
@@ -95,6 +100,10 @@
 /* LINK_TIMEOUT */
 #define LSC_LINK_TIMEOUT_SHIFT    0u
 #define LSC_LINK_TIMEOUT_MASK     0x000000FFu
+
+/* RECORD_TIMEOUT */
+#define LSC_RECORD_TIMEOUT_SHIFT  0u
+#define LSC_RECORD_TIMEOUT_MASK   0x00000FFFu
 
 /* STATUS */
 #define LSC_STATUS_ROUND_SHIFT    0u
