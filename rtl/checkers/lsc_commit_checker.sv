@@ -356,7 +356,9 @@ module lsc_commit_checker
   else
     $error(
         "commit: operation %0d committed reliable after a timeout or a not-decoded record",
-        commit_id
+        $sampled(
+            commit_id
+        )
     );
 
   a_timeout_counted :
