@@ -345,10 +345,19 @@ module lsc_commit_checker
     end
   end
 
-  // Record timeout and not-decoded records
+  // Twin of the proof property a_timeout_when_due
   a_timeout_when_due :
   assert property (@(posedge clk) disable iff (!rst_n) timeout_vec == due)
-  else $error("commit: timeouts %h where the boundary count gives %h", timeout_vec, due);
+  else
+    $error(
+        "commit: timeouts %h where the boundary count gives %h",
+        $sampled(
+            timeout_vec
+        ),
+        $sampled(
+            due
+        )
+    );
 
   a_timeout_unreliable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -364,14 +373,15 @@ module lsc_commit_checker
   a_timeout_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       timeout_event == ((commit_hit & timed_out) != '0))
-  else $error("commit: record timeout event %0b disagrees with the commit", timeout_event);
+  else
+    $error("commit: record timeout event %0b disagrees with the commit", $sampled(timeout_event));
 
   // Timeouts of one boundary commit by phase 32, so their broadcasts are
   // valid by phase 33
   a_timeout_by_phase_32 :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase == 6'd33 |-> (live & timed_out & ~commit_hit) == '0)
-  else $error("commit: timed-out entries %h not committed by phase 32", live & timed_out);
+  else $error("commit: timed-out entries %h not committed by phase 32", $sampled(live & timed_out));
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NumCtx; k++) begin
