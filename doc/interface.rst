@@ -844,21 +844,22 @@ at the edge after the one that accepts the final record.
 
 An operation whose final record does not come commits by the record timeout,
 so that no behavior of the decoder can keep its commit entry for good. Let
-round ``q`` be the last active round of the operation, which closes in round
-``q+1``. If its final record has not been accepted before phase 0 of round
-``q+1+T``, where ``T`` is ``RECORD_TIMEOUT`` at that phase 0, the operation
-times out. It commits in round ``q+1+T`` as if its final record had been
-accepted then, with the unreliable flag set: the outcome is the raw parity XOR
-every time-like flip accepted for it, and the frame flips accepted for it are
-applied. Operations that time out at the same phase 0 commit one per cycle, in
-an order that is free, and all by phase 32 of that round. A timeout raises the
-decoder cause and counts in ``CNT_RECORD_TIMEOUT``. A final record accepted in
-the phase-0 cycle of the timeout or later, before the commit, either completes
-the operation as usual or is dropped as a record with no commit entry, and
-which is free. A record that comes after the commit is dropped as one with no
-commit entry, unless the ID has been pushed again, in which case it is taken
-for the new operation. You should therefore set ``RECORD_TIMEOUT`` above the
-decoder's longest record latency.
+round ``c`` be the round in which the last active round of the operation
+closes: round ``q+1`` for a last active round ``q``, or a later round when the
+owner of a cross-instance merge settles that round late. If its final record
+has not been accepted before phase 0 of round ``c+T``, where ``T`` is
+``RECORD_TIMEOUT`` at that phase 0, the operation times out at that phase 0.
+It then commits in round ``c+T`` as if its final record had been accepted in
+that phase-0 cycle, with the unreliable flag set: the outcome is the raw parity
+XOR every time-like flip accepted for it, and the frame flips accepted for it
+are applied. Operations that time out at the same phase 0 commit one per
+cycle, in an order that is free, and all by phase 32 of that round. Each of
+these commits raises the decoder cause and counts in ``CNT_RECORD_TIMEOUT``.
+A record of the operation accepted in the phase-0 cycle of the timeout or
+later is dropped, before the commit as one whose final record was already
+received, and after it as one with no commit entry, unless the ID has been
+pushed again, in which case it is taken for the new operation. You should
+therefore set ``RECORD_TIMEOUT`` above the decoder's longest record latency.
 
 The edge at which an operation commits is its commit edge. The outcome table
 and the outcome log take the commit at that edge, so an APB access in the
