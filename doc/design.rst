@@ -65,7 +65,8 @@ Units
        and the owner and partner roles of cross-instance merges.
    * - ``lsc_commit``
      - Sixteen commit entries, the correction record match, exactly-once
-       commit, the retire path, and the 256-entry outcome table.
+       commit, the record timeout, the retire path, and the 256-entry outcome
+       table.
    * - ``lsc_frame``
      - X, Z and transform per patch, with the adjusted-update rule.
    * - ``lsc_ffwd``
@@ -435,6 +436,26 @@ it and never in two cycles in a row. ``retire_ready`` still comes from
 registers alone, and ``cor_tready`` from registers and ``rst_n``.
 ``retire_ready`` can be high in the first cycle of reset, and a retire taken
 then is cleared with both units.
+
+Each entry counts, in a 12-bit saturating counter, the phase-0 boundaries
+since its ``end_*`` report. An end report in a phase-0 cycle closed its round
+in the cycle before, so that boundary counts as the first. At the boundary
+that brings the count to ``ctrl.record_timeout`` (the ``RECORD_TIMEOUT``
+register), an entry that has no final record, counting a final record in the
+record stage in that cycle, times out. The unit then sets its final, timed-out
+and unreliable flags, so from the next cycle the entry waits among the
+complete entries and the same priority select commits it, one per cycle and
+behind a retire that waited. A record that reaches the record stage after the
+timeout finds the final flag set and is dropped with the decoder error. The
+16 entries and a retire between each two of them take at most 32 cycles, so
+the timeouts of one boundary commit by phase 32. The unit pulses
+``events.record_timeout`` in the cycle after the commit edge of each timed-out
+entry, and the register file counts it in ``CNT_RECORD_TIMEOUT`` and raises
+the decoder cause.
+
+A record taken with the not-decoded bit sets its entry's unreliable flag, and
+when that record completes the entry the commit takes the flag from the record
+stage directly.
 
 The scheduler arms conditionals in the cycle in which they become eligible,
 every patch at once. A Pauli conditional is eligible once it heads its queue

@@ -8,7 +8,8 @@ such as operations that meet on the same state, full queues, and errors and
 resets in the middle of an operation, and they recomputed its budgets. Only
 faults that could be shown with a failing case were reported. Rows 1 to 19 are
 those findings. Rows 20 to 25 were found later by reading the plan against the
-specification, and they are handled the same way.
+specification, and rows 26 and 27 by the verification of release 1.0. They
+are handled the same way.
 
 Each row gives the failing case, its severity, how the design avoids it, and
 the test in ``dv/tests/tests.list`` that would fail without the fix. A fault is
@@ -231,6 +232,29 @@ written.
      - A merge counts as started once its mask is captured,
        and the owner completes it as unreliable.
      - ``link_hello_after_capture``
+   * - 26
+     - The decoder stalls for 40 rounds, longer than the queue of 8 closed
+       rounds, so the event frames of the rounds that did not fit carry no
+       operation IDs and 16 operations never get a record. They hold all 16
+       commit entries, and every later merge, split and measure waits until
+       the controller is reset. A reset of the decoder alone strands
+       operations in the same way.
+     - serious
+     - An operation whose final record has not come by the phase 0 that lies
+       ``RECORD_TIMEOUT`` boundaries after its last active round closed times
+       out and commits as if the record had come then, with the unreliable
+       flag set. The timeout raises the decoder cause and counts in
+       ``CNT_RECORD_TIMEOUT``.
+     - pending
+   * - 27
+     - After a reset of the decoder alone, or in a window over capacity, the
+       decoder sends a final record with no flip for an operation that it did
+       not decode, and the operation commits as reliable with its raw parity.
+     - serious
+     - The decoder sets the not-decoded bit (bit 12) in every record of an
+       operation that it did not decode, and a record taken with that bit
+       makes its operation unreliable.
+     - pending
 
 Decoder
 =======
