@@ -478,7 +478,7 @@ A push is refused for the first reason in this table that applies.
      - A conditional while 16 conditionals are pending.
    * - 3, ID busy
      - A local merge or split, an owner's merge or split, or a measure, whose
-       operation ID is in flight.
+       operation ID is in flight or owed a record.
    * - 4, ID unknown
      - A conditional awaiting an ID that is neither in flight nor committed.
 
@@ -847,19 +847,35 @@ so that no behavior of the decoder can keep its commit entry for good. Let
 round ``c`` be the round in which the last active round of the operation
 closes: round ``q+1`` for a last active round ``q``, or a later round when the
 owner of a cross-instance merge settles that round late. If its final record
-has not been accepted before phase 0 of round ``c+T``, where ``T`` is
-``RECORD_TIMEOUT`` at that phase 0, the operation times out at that phase 0.
-It then commits in round ``c+T`` as if its final record had been accepted in
-that phase-0 cycle, with the unreliable flag set: the outcome is the raw parity
-XOR every time-like flip accepted for it, and the frame flips accepted for it
-are applied. Operations that time out at the same phase 0 commit one per
-cycle, in an order that is free, and all by phase 32 of that round. Each of
-these commits raises the decoder cause and counts in ``CNT_RECORD_TIMEOUT``.
-A record of the operation accepted in the phase-0 cycle of the timeout or
-later is dropped, before the commit as one whose final record was already
-received, and after it as one with no commit entry, unless the ID has been
-pushed again, in which case it is taken for the new operation. You should
-therefore set ``RECORD_TIMEOUT`` above the decoder's longest record latency.
+has not been accepted before phase 0 of round ``c+k``, and ``k`` is at least
+``T``, where ``T`` is ``RECORD_TIMEOUT`` at that phase 0, the operation times
+out at the first such phase 0. So a lowered ``RECORD_TIMEOUT`` times out every
+waiting operation that it has passed, at the next phase 0. A write to
+``RECORD_TIMEOUT`` that completes in a phase-0 cycle applies from the next
+phase 0.
+
+A timed-out operation commits in that round as if its final record had been
+accepted in the phase-0 cycle, with the unreliable flag set: the outcome is the
+raw parity XOR every time-like flip accepted for it, and the frame flips
+accepted for it are applied. The commits of operations whose final record is
+in, and retires, keep their commit edges as stated, and the timed-out
+operations commit one per cycle in the other cycles, in an order that is free,
+and all by phase 48 of that round. Each timeout commit raises the decoder cause
+and counts in ``CNT_RECORD_TIMEOUT`` as an event of the cycle after its commit
+edge.
+
+A timeout commit sets the owed bit of its ID (``OUTCOME``). The ID is owed a
+record from the timeout until a final record of that ID is accepted, or until
+you write 1 to ``RECORD_TIMEOUT.CLEAR_OWED``, which clears every owed bit. A
+push of an ID that is owed a record is refused as ID busy, so a late record
+can never be taken for a later operation. A record of the operation accepted
+in the phase-0 cycle of its timeout or later is dropped, before the commit as
+one whose final record was already received, and after it as one with no
+commit entry. Note that an operation that times out commits before a
+correction that may still come, which the unreliable flag marks. You should
+therefore set ``RECORD_TIMEOUT`` above the decoder's longest record latency,
+and clear the owed bits once you know that no more records will come, for
+example after a reset of the decoder.
 
 The edge at which an operation commits is its commit edge. The outcome table
 and the outcome log take the commit at that edge, so an APB access in the
@@ -1217,7 +1233,8 @@ complete with ``pslverr`` high and change nothing.
      - ``RECORD_TIMEOUT``
      - RW
      - 256
-     - 11:0 rounds, 1 to 4,095, else ``pslverr``
+     - 11:0 rounds, 1 to 4,095, else ``pslverr``; 31 ``CLEAR_OWED``, a write
+       of 1 clears every owed bit, reads 0
    * - 0x080 + 8p
      - ``PATCH_RANGE[p]``
      - RW, shadowed
@@ -1233,7 +1250,8 @@ complete with ``pslverr`` high and change nothing.
      - ``OUTCOME[i]``
      - RO
      - 0
-     - 0 in flight, 1 committed, 2 outcome, 3 unreliable, for ID ``i``
+     - 0 in flight, 1 committed, 2 outcome, 3 unreliable, 4 owed a record,
+       for ID ``i``
    * - 0x800 + 4k
      - ``MAP[k]``
      - RW
