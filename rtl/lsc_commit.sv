@@ -7,6 +7,7 @@ module lsc_commit
     input  logic                           rst_n,
     input  session_t                       session,
     input  timeout_t                       record_timeout,
+    input  logic                           clear_owed,
            lsc_cadence_if.dst              cadence,
            lsc_alloc_if.commit             alloc,
            lsc_parity_res_if.commit        parity_res,
@@ -33,6 +34,7 @@ module lsc_commit
   entry_vec_t ent_has_end;
   entry_vec_t ent_has_final;
   entry_vec_t ent_timed_out;
+  entry_vec_t ent_owed;
 
   // Entry data
   op_id_t     ent_op_id       [CommitEntries];
@@ -49,6 +51,7 @@ module lsc_commit
   // Record stage
   logic       rec_valid;
   logic       rec_session_ok;
+  op_id_t     rec_id;
   entry_vec_t rec_match;
   logic       rec_final;
   logic       rec_time;
@@ -121,6 +124,7 @@ module lsc_commit
 
   always_ff @(posedge clk) begin
     rec_session_ok  <= cor_tdata[RecSessionLsb+:SessionW] == session;
+    rec_id          <= cor_id;
     rec_match       <= cor_match;
     rec_final       <= cor_tdata[RecFinalBit];
     rec_time        <= cor_tdata[RecTimeBit];
@@ -160,6 +164,7 @@ module lsc_commit
 
   // Pick one ready entry, the one the record completes first
   entry_vec_t ready_held;
+  entry_vec_t ready_regular;
   entry_vec_t ready_go;
   entry_vec_t ready_first;
   entry_vec_t commit_vec;
@@ -172,10 +177,13 @@ module lsc_commit
   // own entry is never among them, since a record after a final is dropped.
   // They wait a cycle for a retire that waited in the cycle before, unless a
   // final record in the record stage holds the retire off once more.
+  // Timed-out entries go only when no entry with its final record is ready,
+  // so that they never move the commit of an operation whose record came.
   assign ready_held = ent_valid & ent_has_par & ent_has_end & ent_has_final;
+  assign ready_regular = ready_held & ~ent_timed_out;
   assign rec_final_staged = rec_valid && rec_final;
   assign held_defer = retire_wait_q && !rec_final_staged;
-  assign ready_go = held_defer ? '0 : ready_held;
+  assign ready_go = held_defer ? '0 : ((|ready_regular) ? ready_regular : ready_held);
 
   always_comb begin
     entry_vec_t below;
@@ -252,13 +260,17 @@ module lsc_commit
   commit_t    commit_next;
   frame_upd_t upd_next;
 
+  logic       held_owed;
+
   always_comb begin
     logic outcome;
     outcome = 1'b0;
     held_commit = '0;
     held_upd = '0;
+    held_owed = 1'b0;
     for (int e = 0; e < CommitEntries; e++) begin
       if (ready_first[e]) begin
+        held_owed              = ent_owed[e];
         outcome                = ent_par_value[e] ^ ent_time[e];
         held_commit.op_id      = ent_op_id[e];
         held_commit.outcome    = outcome;
@@ -361,9 +373,11 @@ module lsc_commit
     end
   end
 
-  // Time out an entry whose final record has not come by the T-th boundary
-  // after its last active round closed. An end report in a phase-0 cycle
-  // closed its round in the cycle before, so that boundary already counts.
+  // Time out an entry whose final record has not come once the boundaries
+  // since its last active round closed reach the timeout. The count is
+  // compared as at least, so that a lowered timeout still catches entries
+  // that have passed it. An end report in a phase-0 cycle closed its round in
+  // the cycle before, so that boundary already counts.
   entry_vec_t closed_now;
   entry_vec_t timeout_now;
   timeout_t wait_next[CommitEntries];
@@ -379,6 +393,12 @@ module lsc_commit
           && wait_next[e] >= record_timeout;
     end
   end
+
+  // Keep a timed-out entry owing its record until a final record of its ID
+  // reaches the record stage or software clears the owed bits
+  entry_vec_t late_final;
+
+  assign late_final = (rec_valid && rec_session_ok && rec_final) ? rec_hit : '0;
 
   // Count a timed-out entry when it commits, which is one per cycle
   always_ff @(posedge clk) begin
@@ -403,12 +423,14 @@ module lsc_commit
       ent_has_end   <= '0;
       ent_has_final <= '0;
       ent_timed_out <= '0;
+      ent_owed      <= '0;
     end else begin
       ent_valid     <= valid_next;
       ent_has_par   <= ~alloc_hit & (ent_has_par | par_hit);
       ent_has_end   <= ~alloc_hit & (ent_has_end | end_hit);
       ent_has_final <= ~alloc_hit & (final_now | timeout_now);
       ent_timed_out <= ~alloc_hit & (ent_timed_out | timeout_now);
+      ent_owed      <= ~alloc_hit & ~late_final & (clear_owed ? '0 : (ent_owed | timeout_now));
     end
   end
 
@@ -568,11 +590,14 @@ module lsc_commit
   // from flops and only the late record commit picks the port
   logic    otab_valid[OtabWritePorts];
   commit_t otab_data [OtabWritePorts];
+  logic    otab_owed [OtabWritePorts];
 
   assign otab_valid[0] = rec_commit;
   assign otab_data[0]  = rec_commit_data;
+  assign otab_owed[0]  = 1'b0;
   assign otab_valid[1] = ((|ready_go) && !rec_commit) || retire_take;
   assign otab_data[1]  = retire_take ? retire_data : held_commit;
+  assign otab_owed[1]  = held_owed && !retire_take;
 
   // Update the table at the commit edge, so that a push in the next cycle finds
   // the ID free, a cycle ahead of the broadcast
@@ -586,6 +611,10 @@ module lsc_commit
       .set_id      (otab_push.set_id),
       .commit_valid(otab_valid),
       .commit_data (otab_data),
+      .commit_owed (otab_owed),
+      .settle_valid(rec_valid && rec_session_ok && rec_final),
+      .settle_id   (rec_id),
+      .clear_owed  (clear_owed),
       .rd_id       (otab_id),
       .rd_row      (otab_row)
   );

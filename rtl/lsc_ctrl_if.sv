@@ -10,6 +10,7 @@ interface lsc_ctrl_if;
   phase_t                deadline;
   logic       [     7:0] link_timeout;
   timeout_t              record_timeout;
+  logic                  clear_owed;
   patch_cfg_t            patch          [NumPatches];
   logic                  push_valid;
   instr_t                push_instr;
@@ -30,6 +31,7 @@ interface lsc_ctrl_if;
       output deadline,
       output link_timeout,
       output record_timeout,
+      output clear_owed,
       output patch,
       output push_valid,
       output push_instr,

@@ -32,6 +32,7 @@ package lsc_pkg;
   localparam int unsigned RecordTimeoutW = 12;
   localparam int unsigned RecordTimeoutMin = 1;
   localparam int unsigned RecordTimeoutReset = 256;
+  localparam int unsigned ClearOwedBit = 31;
 
   // Widths
   localparam int unsigned PatchW = $clog2(NumPatches);
@@ -298,6 +299,7 @@ package lsc_pkg;
 
   // Outcome table row
   typedef struct packed {
+    logic owed;
     logic in_flight;
     logic committed;
     logic outcome;

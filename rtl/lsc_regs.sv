@@ -368,6 +368,7 @@ module lsc_regs
         old_value[1] = otab.row[0].committed;
         old_value[2] = otab.row[0].outcome;
         old_value[3] = otab.row[0].unreliable;
+        old_value[4] = otab.row[0].owed;
       end
       RegMap: old_value = mapwin.rd_data & MapReadMask;
       default: old_value = '0;
@@ -497,6 +498,8 @@ module lsc_regs
   assign ctrl.deadline = deadline_q;
   assign ctrl.link_timeout = link_timeout_q;
   assign ctrl.record_timeout = record_timeout_q;
+  assign ctrl.clear_owed = write && reg_sel == RegRecordTimeout && !range_error && strb[3]
+      && wdata[ClearOwedBit];
   assign ctrl.patch = patch_q;
   assign ctrl.push_valid = push;
   assign ctrl.push_instr = {push_hi, instr_lo_q};

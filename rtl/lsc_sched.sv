@@ -125,7 +125,7 @@ module lsc_sched
       .push_instr  (ctrl.push_instr),
       .cond_idx    (cond.push_idx),
       .queue_full  (queue_full),
-      .id_in_flight(otab.row[0].in_flight),
+      .id_busy     (otab.row[0].in_flight || otab.row[0].owed),
       .cond_ok     (cond.push_ok),
       .cond_reason (cond.push_reason),
       .pushed_all  (pushed_all),

@@ -10,7 +10,7 @@ module lsc_sched_push
     input  instr_t                     push_instr,
     input  cond_idx_t                  cond_idx,
     input  logic                       queue_full,
-    input  logic                       id_in_flight,
+    input  logic                       id_busy,
     input  logic                       cond_ok,
     input  refuse_e                    cond_reason,
     input  order_t                     pushed_all  [  NumCtx],
@@ -142,7 +142,7 @@ module lsc_sched_push
       push_reason = RefuseQueueFull;
     end else if (is_cond && !cond_ok) begin
       push_reason = (cond_reason == RefuseNone) ? RefuseCondFull : cond_reason;
-    end else if (needs_id && id_in_flight) begin
+    end else if (needs_id && id_busy) begin
       push_reason = RefuseIdBusy;
     end
     push_ok = push_reason == RefuseNone;

@@ -144,6 +144,7 @@ module lsc_top
       .rst_n         (rst_n),
       .session       (ctrl.session_active),
       .record_timeout(ctrl.record_timeout),
+      .clear_owed    (ctrl.clear_owed),
       .cadence       (cadence.dst),
       .alloc         (alloc.commit),
       .parity_res    (parity_res.commit),
