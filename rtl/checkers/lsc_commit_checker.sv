@@ -3,43 +3,46 @@
 module lsc_commit_checker
   import lsc_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input session_t                     session,
-    input logic     [         EntryW:0] free_count,
-    input entry_t                       free_idx      [NumCtx],
-    input logic                         alloc_valid   [NumCtx],
-    input entry_t                       alloc_entry   [NumCtx],
-    input op_id_t                       alloc_op_id   [NumCtx],
-    input logic                         par_valid     [NumCtx],
-    input entry_t                       par_entry     [NumCtx],
-    input logic                         end_valid     [NumCtx],
-    input entry_t                       end_entry     [NumCtx],
-    input logic                         set_valid,
-    input op_id_t                       set_id,
-    input logic                         commit_valid,
-    input op_id_t                       commit_id,
-    input logic                         table_valid,
-    input op_id_t                       table_id,
-    input logic                         decoder_error,
-    input logic                         cor_tvalid,
-    input logic                         cor_tready,
-    input logic     [             31:0] cor_tdata,
-    input logic                         boundary,
-    input logic                         era_valid     [NumCtx],
-    input entry_t                       era_entry     [NumCtx],
-    input round_t                       round,
-    input logic                         retire_valid,
-    input logic                         retire_ready,
-    input op_id_t                       retire_id,
-    input logic                         retire_frees,
-    input entry_t                       retire_entry,
-    input logic                         regular_valid,
-    input commit_t                      commit_data,
-    input phase_t                       phase,
-    input timeout_t                     record_timeout,
-    input logic     [CommitEntries-1:0] timeout_vec,
-    input logic                         timeout_event
+    input logic                          clk,
+    input logic                          rst_n,
+    input session_t                      session,
+    input logic      [         EntryW:0] free_count,
+    input entry_t                        free_idx      [NumCtx],
+    input logic                          alloc_valid   [NumCtx],
+    input entry_t                        alloc_entry   [NumCtx],
+    input op_id_t                        alloc_op_id   [NumCtx],
+    input logic                          par_valid     [NumCtx],
+    input entry_t                        par_entry     [NumCtx],
+    input logic                          end_valid     [NumCtx],
+    input entry_t                        end_entry     [NumCtx],
+    input logic                          set_valid,
+    input op_id_t                        set_id,
+    input logic                          commit_valid,
+    input op_id_t                        commit_id,
+    input logic                          table_valid,
+    input op_id_t                        table_id,
+    input logic                          decoder_error,
+    input logic                          cor_tvalid,
+    input logic                          cor_tready,
+    input logic      [             31:0] cor_tdata,
+    input logic                          boundary,
+    input logic                          era_valid     [NumCtx],
+    input entry_t                        era_entry     [NumCtx],
+    input round_t                        round,
+    input logic                          retire_valid,
+    input logic                          retire_ready,
+    input op_id_t                        retire_id,
+    input logic                          retire_frees,
+    input entry_t                        retire_entry,
+    input logic                          regular_valid,
+    input commit_t                       commit_data,
+    input phase_t                        phase,
+    input timeout_t                      record_timeout,
+    input logic      [CommitEntries-1:0] timeout_vec,
+    input logic                          timeout_event,
+    input logic                          clear_owed,
+    input op_id_t                        push_id,
+    input otab_row_t                     push_row
 );
 
   localparam int unsigned RecordStages = 2;
@@ -265,14 +268,17 @@ module lsc_commit_checker
   // due at this boundary. The unit decides on a record a cycle before this
   // checker's take, so a final record in the first stage also keeps its
   // entry from timing out.
-  timeout_t   waited      [CommitEntries];
-  timeout_t   waited_now  [CommitEntries];
+  timeout_t   waited       [CommitEntries];
+  timeout_t   waited_now   [CommitEntries];
   entry_vec_t end_now;
   entry_vec_t final_near;
   entry_vec_t due;
   entry_vec_t timed_out;
   entry_vec_t timed_out_q;
   entry_vec_t not_decoded;
+  entry_vec_t owes;
+  entry_vec_t late_final;
+  logic       clear_owed_q;
 
   always_comb begin
     end_now = '0;
@@ -300,6 +306,25 @@ module lsc_commit_checker
     end
   end
 
+  // Follow the owed bit of each timed-out entry at the broadcast's timing, a
+  // cycle behind the unit. A final record of the entry's ID from the
+  // phase-0 cycle of its timeout on, or CLEAR_OWED from that cycle on,
+  // settles it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_owed_q <= 1'b0;
+    end else begin
+      clear_owed_q <= clear_owed;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      late_final[e] = rec_valid[RecordStages-1] && rec_final[RecordStages-1]
+          && !rec_bad_session[RecordStages-1] && id_hit[e];
+    end
+  end
+
   // Track entries from allocation to commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -309,6 +334,7 @@ module lsc_commit_checker
       got_final   <= '0;
       timed_out   <= '0;
       not_decoded <= '0;
+      owes        <= '0;
     end else begin
       for (int e = 0; e < CommitEntries; e++) begin
         if (commit_hit[e]) begin
@@ -317,8 +343,12 @@ module lsc_commit_checker
         if (take_hit[e] && rec_final[RecordStages-1]) begin
           got_final[e] <= 1'b1;
         end
+        if (late_final[e] || clear_owed_q) begin
+          owes[e] <= 1'b0;
+        end
         if (due[e]) begin
           timed_out[e] <= 1'b1;
+          owes[e]      <= 1'b1;
         end
         if (take_hit[e] && rec_not_decoded[RecordStages-1]) begin
           not_decoded[e] <= 1'b1;
@@ -340,6 +370,7 @@ module lsc_commit_checker
           got_final[alloc_entry[k]]   <= 1'b0;
           timed_out[alloc_entry[k]]   <= 1'b0;
           not_decoded[alloc_entry[k]] <= 1'b0;
+          owes[alloc_entry[k]]        <= 1'b0;
         end
       end
     end
@@ -376,12 +407,109 @@ module lsc_commit_checker
   else
     $error("commit: record timeout event %0b disagrees with the commit", $sampled(timeout_event));
 
-  // Timeouts of one boundary commit by phase 32, so their broadcasts are
-  // valid by phase 33
-  a_timeout_by_phase_32 :
+  // Timeouts of one boundary commit by phase 33, so their broadcasts are
+  // valid by phase 34. This is tighter than the phase 48 of the interface.
+  a_timeout_by_phase_33 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phase == 6'd33 |-> (live & timed_out & ~commit_hit) == '0)
-  else $error("commit: timed-out entries %h not committed by phase 32", $sampled(live & timed_out));
+      phase == 6'd34 |-> (live & timed_out & ~commit_hit) == '0)
+  else $error("commit: timed-out entries %h not committed by phase 33", $sampled(live & timed_out));
+
+  // Commit a timed-out entry only in a cycle in which no entry whose final
+  // record was taken is complete. The parity and end reports of the commit
+  // cycle are a cycle older than the broadcast.
+  entry_vec_t got_par_q;
+  entry_vec_t got_end_q;
+
+  always_ff @(posedge clk) begin
+    got_par_q <= got_par;
+    got_end_q <= got_end;
+  end
+
+  a_timeout_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (commit_hit & timed_out) != '0
+      |-> (live & ~timed_out & got_par_q & got_end_q & got_final) == '0)
+  else
+    $error(
+        "commit: timed-out operation %0d committed while entries %h with their records waited",
+        $sampled(
+            commit_id
+        ),
+        $sampled(
+            live & ~timed_out & got_par_q & got_end_q & got_final
+        )
+    );
+
+  // Owed bits per ID, at the broadcast's timing. A timeout commit sets the
+  // bit unless its entry was settled, and a final record of the ID in the
+  // running session or CLEAR_OWED clears it, winning over the commit.
+  logic [NumOpIds-1:0] owed;
+  logic [NumOpIds-1:0] owed_next;
+  logic                owed_set;
+
+  assign owed_set = (commit_hit & timed_out & owes) != '0;
+
+  always_comb begin
+    owed_next = owed;
+    if (commit_valid) begin
+      owed_next[commit_id] = owed_set;
+    end
+    if (rec_valid[RecordStages-1] && rec_final[RecordStages-1]
+        && !rec_bad_session[RecordStages-1]) begin
+      owed_next[rec_id[RecordStages-1]] = 1'b0;
+    end
+    if (clear_owed_q) begin
+      owed_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      owed <= owed_next;
+    end
+  end
+
+  // Compare the table's owed bit at the push port, read a cycle earlier. The
+  // port's ID is unknown until software first writes INSTR_HI.
+  op_id_t push_id_q;
+  logic   push_owed_q;
+  logic   push_live_q;
+  logic   push_known;
+
+  assign push_known = !$isunknown(push_id);
+
+  always_ff @(posedge clk) begin
+    push_id_q   <= push_id;
+    push_owed_q <= push_row.owed;
+    push_live_q <= rst_n && push_known;
+  end
+
+  a_owed_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) push_live_q |-> push_owed_q == owed[push_id_q])
+  else
+    $error(
+        "commit: owed bit %0b of operation %0d where the timeouts and records give %0b",
+        $sampled(
+            push_owed_q
+        ),
+        $sampled(
+            push_id_q
+        ),
+        $sampled(
+            owed[push_id_q]
+        )
+    );
+
+  a_owed_not_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> !push_row.owed)
+  else $error("commit: operation %0d pushed while it is owed a record", $sampled(set_id));
+
+  a_owed_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_known |-> !(push_row.owed && push_row.in_flight))
+  else $error("commit: operation %0d owed a record while in flight", $sampled(push_id));
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NumCtx; k++) begin
@@ -671,6 +799,35 @@ module lsc_commit_checker
   c_commit_prompt :
   cover property (@(posedge clk) disable iff (!rst_n) prompt_q[RecordStages-1]);
 
+  // Timeouts past a lowered RECORD_TIMEOUT, owed bits set and settled
+  logic [CommitEntries-1:0] passed;
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      passed[e] = due[e] && waited_now[e] > record_timeout;
+    end
+  end
+
+  c_timeout_lowered :
+  cover property (@(posedge clk) disable iff (!rst_n) passed != '0);
+
+  c_timeout_with_retire :
+  cover property (@(posedge clk) disable iff (!rst_n) retired_q && (live & timed_out) != '0);
+
+  c_owed_set :
+  cover property (@(posedge clk) disable iff (!rst_n) owed_set);
+
+  c_owed_settled_before_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) (commit_hit & timed_out & ~owes) != '0);
+
+  c_owed_settled_after_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_valid[RecordStages-1] && rec_final[RecordStages-1] && !rec_bad_session[RecordStages-1]
+      && owed[rec_id[RecordStages-1]]);
+
+  c_clear_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_owed_q && owed != '0);
+
 endmodule
 
 bind lsc_commit lsc_commit_checker u_commit_checker (
@@ -710,5 +867,8 @@ bind lsc_commit lsc_commit_checker u_commit_checker (
     .phase         (cadence.phase),
     .record_timeout(record_timeout),
     .timeout_vec   (timeout_now),
-    .timeout_event (events.record_timeout)
+    .timeout_event (events.record_timeout),
+    .clear_owed    (clear_owed),
+    .push_id       (otab_push.id[0]),
+    .push_row      (otab_push.row[0])
 );

@@ -5,47 +5,49 @@ module lsc_regs_checker
 #(
     parameter int unsigned NumCounters = 11
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic    [              11:0] paddr,
-    input logic                         psel,
-    input logic                         penable,
-    input logic                         pwrite,
-    input logic    [              31:0] pwdata,
-    input logic    [               3:0] pstrb,
-    input logic                         pready,
-    input logic                         pslverr,
-    input logic    [              31:0] prdata,
-    input logic                         irq,
-    input logic    [     NumCauses-1:0] irq_status,
-    input logic    [     NumCauses-1:0] irq_enable,
-    input logic    [$clog2(LogDepth):0] log_level,
-    input logic                         log_pop,
-    input logic                         log_push,
-    input logic    [               4:0] reg_kind,
-    input logic                         write,
-    input logic                         read,
-    input logic    [               3:0] strb,
-    input logic    [              31:0] wdata,
-    input logic    [               3:0] counter_sel,
-    input logic    [     NumCauses-1:0] causes,
-    input logic    [              15:0] counter_value     [NumCounters],
-    input logic    [               2:0] counter_inc       [NumCounters],
-    input logic                         push,
-    input logic                         push_ok,
-    input refuse_e                      push_reason,
-    input instr_t                       push_instr,
-    input logic                         run_set,
-    input round_t                       start_round,
-    input logic                         commit_valid,
-    input op_id_t                       commit_id,
-    input logic                         log_overflow,
-    input logic    [      NumLinks-1:0] link_error,
-    input logic    [      NumLinks-1:0] sched_link_error,
-    input logic    [ParityLinkErrW-1:0] parity_link_errors,
-    input logic    [              15:0] link_count,
-    input logic                         link_count_write,
-    input logic                         record_timeout
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic     [              11:0] paddr,
+    input logic                          psel,
+    input logic                          penable,
+    input logic                          pwrite,
+    input logic     [              31:0] pwdata,
+    input logic     [               3:0] pstrb,
+    input logic                          pready,
+    input logic                          pslverr,
+    input logic     [              31:0] prdata,
+    input logic                          irq,
+    input logic     [     NumCauses-1:0] irq_status,
+    input logic     [     NumCauses-1:0] irq_enable,
+    input logic     [$clog2(LogDepth):0] log_level,
+    input logic                          log_pop,
+    input logic                          log_push,
+    input logic     [               4:0] reg_kind,
+    input logic                          write,
+    input logic                          read,
+    input logic     [               3:0] strb,
+    input logic     [              31:0] wdata,
+    input logic     [               3:0] counter_sel,
+    input logic     [     NumCauses-1:0] causes,
+    input logic     [              15:0] counter_value     [NumCounters],
+    input logic     [               2:0] counter_inc       [NumCounters],
+    input logic                          push,
+    input logic                          push_ok,
+    input refuse_e                       push_reason,
+    input instr_t                        push_instr,
+    input logic                          run_set,
+    input round_t                        start_round,
+    input logic                          commit_valid,
+    input op_id_t                        commit_id,
+    input logic                          log_overflow,
+    input logic     [      NumLinks-1:0] link_error,
+    input logic     [      NumLinks-1:0] sched_link_error,
+    input logic     [ParityLinkErrW-1:0] parity_link_errors,
+    input logic     [              15:0] link_count,
+    input logic                          link_count_write,
+    input logic                          record_timeout,
+    input timeout_t                      timeout_value,
+    input logic                          clear_owed
 );
 
   localparam int unsigned LevelW = $clog2(LogDepth) + 1;
@@ -165,6 +167,36 @@ module lsc_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) record_timeout |=> irq_status[CauseDecoder])
   else $error("regs: record timeout did not raise the decoder cause");
 
+  // Change RECORD_TIMEOUT only at the edge that ends its write, so that a
+  // write completed in a phase-0 cycle applies from the next phase 0
+  localparam logic [4:0] KindTimeout = 5'd22;
+  localparam logic [4:0] KindOutcome = 5'd20;
+
+  logic timeout_write_q;
+
+  always_ff @(posedge clk) begin
+    timeout_write_q <= write && reg_kind == KindTimeout && !pslverr;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !timeout_write_q |-> timeout_value == $past(
+      timeout_value
+  ))
+  else $error("regs: RECORD_TIMEOUT changed without a write");
+
+  // Clear the owed bits on a write of 1 to CLEAR_OWED that completes without
+  // an error, and read CLEAR_OWED as 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_owed == (write && reg_kind == KindTimeout && !pslverr && strb[3] && wdata[ClearOwedBit]))
+  else $error("regs: CLEAR_OWED pulse %0b disagrees with the write", clear_owed);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read && reg_kind == KindTimeout |-> prdata[31:RecordTimeoutW] == '0)
+  else $error("regs: RECORD_TIMEOUT read 0x%08h with a reserved bit set", prdata);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read && reg_kind == KindOutcome |-> prdata[31:5] == '0 && !(prdata[4] && prdata[0]))
+  else $error("regs: OUTCOME read 0x%08h with a reserved bit or owed while in flight", prdata);
+
   // Cover points of the test plan
 
   // Register kinds and counters as lsc_regs numbers them. Keep them in step
@@ -222,6 +254,21 @@ module lsc_regs_checker
     cover property (@(posedge clk) disable iff (!rst_n)
         write && reg_kind == KindLinkTimeout && strb[0] && wdata[7:0] == (t < 20 ? 8'(t) : 8'hFF));
   end
+
+  c_clear_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_owed);
+
+  c_clear_owed_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write && reg_kind == KindRecordTimeout && strb[3] && wdata[ClearOwedBit] && pslverr);
+
+  c_timeout_lowered :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_write_q && timeout_value < $past(
+      timeout_value
+  ));
+
+  c_outcome_owed_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read && reg_kind == KindOutcome && prdata[4]);
 
   for (genvar t = 0; t < 3; t++) begin : g_record_timeout
     c_record_timeout_value :
@@ -518,5 +565,7 @@ bind lsc_regs lsc_regs_checker u_checker (
     .parity_link_errors(events.parity_link_errors),
     .link_count        (counter_q[CntLinkErr]),
     .link_count_write  (write && reg_sel == RegCounter && counter_sel == CounterW'(CntLinkErr)),
-    .record_timeout    (events.record_timeout)
+    .record_timeout    (events.record_timeout),
+    .timeout_value     (record_timeout_q),
+    .clear_owed        (ctrl.clear_owed)
 );

@@ -57,7 +57,11 @@ module lsc_sched_checker
     input qidx_t                      head_rank         [NumPatches],
     input logic                       frame_start,
     input logic                       asked_valid,
-    input logic                       buffer_full
+    input logic                       buffer_full,
+    input logic                       push_valid,
+    input refuse_e                    push_reason,
+    input logic                       push_needs_id,
+    input otab_row_t                  push_row
 );
 
   localparam int unsigned BeatCountW = $clog2(MaskFrameBeats + 1);
@@ -378,6 +382,18 @@ module lsc_sched_checker
       retire_pop
   ) && !boundary);
 
+  // Refuse a push of an ID that is owed a record as ID busy, unless an
+  // earlier reason applies
+  a_push_owed_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && push_needs_id && push_row.owed
+      |-> push_reason inside {RefuseBadField, RefuseSequence, RefuseQueueFull, RefuseIdBusy})
+  else $error("sched: push of an owed ID refused with reason %0d", push_reason);
+
+  c_push_owed_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      push_valid && push_needs_id && push_row.owed && push_reason == RefuseIdBusy);
+
   // Reset while a mask frame is on the port
   c_reset_in_mask_frame :
   cover property (@(posedge clk) rst_n && mask_tvalid ##1 !rst_n);
@@ -438,5 +454,9 @@ bind lsc_sched lsc_sched_checker u_checker (
     .head_rank         (head_rank),
     .frame_start       (u_mask.frame_start),
     .asked_valid       (u_mask.asked_valid),
-    .buffer_full       (u_mask.buf_valid[2])
+    .buffer_full       (u_mask.buf_valid[2]),
+    .push_valid        (ctrl.push_valid),
+    .push_reason       (ctrl.push_reason),
+    .push_needs_id     (u_push.needs_id),
+    .push_row          (otab.row[0])
 );
