@@ -104,6 +104,8 @@
 /* RECORD_TIMEOUT */
 #define LSC_RECORD_TIMEOUT_SHIFT  0u
 #define LSC_RECORD_TIMEOUT_MASK   0x00000FFFu
+#define LSC_RECORD_TIMEOUT_CLEAR_OWED_SHIFT 31u
+#define LSC_RECORD_TIMEOUT_CLEAR_OWED_MASK  0x80000000u
 
 /* STATUS */
 #define LSC_STATUS_ROUND_SHIFT    0u
@@ -214,6 +216,8 @@
 #define LSC_OUTCOME_OUTCOME_MASK      0x4u
 #define LSC_OUTCOME_UNRELIABLE_SHIFT  3u
 #define LSC_OUTCOME_UNRELIABLE_MASK   0x8u
+#define LSC_OUTCOME_OWED_SHIFT        4u
+#define LSC_OUTCOME_OWED_MASK         0x10u
 
 /* MAP, eight slots per word */
 #define LSC_MAP_WORD(slot)            ((uint32_t)(slot) / 8u)

@@ -138,11 +138,13 @@ static const struct header_field fixed_fields[] = {
     {"CNT_LINK_ERR", "COUNT", LSC_COUNTER_SHIFT, LSC_COUNTER_MASK},
     {"CNT_RECORD_TIMEOUT", "COUNT", LSC_COUNTER_SHIFT, LSC_COUNTER_MASK},
     {"RECORD_TIMEOUT", "ROUNDS", LSC_RECORD_TIMEOUT_SHIFT, LSC_RECORD_TIMEOUT_MASK},
+    {"RECORD_TIMEOUT", "CLEAR_OWED", LSC_RECORD_TIMEOUT_CLEAR_OWED_SHIFT,
+     LSC_RECORD_TIMEOUT_CLEAR_OWED_MASK},
 };
 
 #define FIXED_FIELDS (int)(sizeof fixed_fields / sizeof fixed_fields[0])
 #define PATCH_FIELDS 4
-#define OUTCOME_FIELDS 4
+#define OUTCOME_FIELDS 5
 #define MAP_FIELDS 16
 #define ALL_FIELDS                                                                   \
     (FIXED_FIELDS + PATCH_FIELDS * (int)LSC_NUM_PATCHES +                            \
@@ -274,7 +276,7 @@ const char *regs_header_field(int index, unsigned int *offset, unsigned int *shi
 {
     static const char *patch_names[PATCH_FIELDS] = {"BASE", "COUNT", "DISTANCE", "ENABLE"};
     static const char *outcome_names[OUTCOME_FIELDS] = {"IN_FLIGHT", "COMMITTED", "OUTCOME",
-                                                        "UNRELIABLE"};
+                                                        "UNRELIABLE", "OWED"};
     static char register_buffer[32];
     static char field_buffer[32];
     int rest = index - FIXED_FIELDS;
@@ -330,11 +332,11 @@ const char *regs_header_field(int index, unsigned int *offset, unsigned int *shi
         int id = rest / OUTCOME_FIELDS;
         int field = rest % OUTCOME_FIELDS;
         static const unsigned int shifts[OUTCOME_FIELDS] = {
-            LSC_OUTCOME_IN_FLIGHT_SHIFT, LSC_OUTCOME_COMMITTED_SHIFT,
-            LSC_OUTCOME_OUTCOME_SHIFT, LSC_OUTCOME_UNRELIABLE_SHIFT};
+            LSC_OUTCOME_IN_FLIGHT_SHIFT, LSC_OUTCOME_COMMITTED_SHIFT, LSC_OUTCOME_OUTCOME_SHIFT,
+            LSC_OUTCOME_UNRELIABLE_SHIFT, LSC_OUTCOME_OWED_SHIFT};
         static const unsigned int masks[OUTCOME_FIELDS] = {
-            LSC_OUTCOME_IN_FLIGHT_MASK, LSC_OUTCOME_COMMITTED_MASK,
-            LSC_OUTCOME_OUTCOME_MASK, LSC_OUTCOME_UNRELIABLE_MASK};
+            LSC_OUTCOME_IN_FLIGHT_MASK, LSC_OUTCOME_COMMITTED_MASK, LSC_OUTCOME_OUTCOME_MASK,
+            LSC_OUTCOME_UNRELIABLE_MASK, LSC_OUTCOME_OWED_MASK};
         *offset = LSC_OUTCOME(id);
         *shift = shifts[field];
         *mask = masks[field];
