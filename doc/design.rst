@@ -439,19 +439,49 @@ then is cleared with both units.
 
 Each entry counts, in a 12-bit saturating counter, the phase-0 boundaries
 since its ``end_*`` report. An end report in a phase-0 cycle closed its round
-in the cycle before, so that boundary counts as the first. At the boundary
-that brings the count to ``ctrl.record_timeout`` (the ``RECORD_TIMEOUT``
+in the cycle before, so that boundary counts as the first. At a boundary at
+which the count is at least ``ctrl.record_timeout`` (the ``RECORD_TIMEOUT``
 register), an entry that has no final record, counting a final record in the
-record stage in that cycle, times out. The unit then sets its final, timed-out
-and unreliable flags, so from the next cycle the entry waits among the
-complete entries and the same priority select commits it, one per cycle and
-behind a retire that waited. A record that reaches the record stage after the
-timeout finds the final flag set and is dropped with the decoder error. The
-16 entries and a retire between each two of them take at most 32 cycles, so
-the timeouts of one boundary commit by phase 32. The unit pulses
-``events.record_timeout`` in the cycle after the commit edge of each timed-out
-entry, and the register file counts it in ``CNT_RECORD_TIMEOUT`` and raises
-the decoder cause.
+record stage in that cycle, times out. Because the count is compared as at
+least, a lowered timeout times out every entry that has passed it at the next
+boundary. The register changes at the edge that ends its write, so a write
+completed in a phase-0 cycle is first used at the next boundary. The unit then
+sets the entry's final, timed-out, owed and unreliable flags, so from the next
+cycle the entry waits among the complete entries. A record that reaches the
+record stage after the timeout finds the final flag set and is dropped with
+the decoder error.
+
+The held select takes a complete entry whose final record came before any
+timed-out entry, and a record that completes its entry commits ahead of both,
+so a timeout never moves those commits. A retire treats a waiting timed-out
+entry like any other complete entry: the entry commits at edge 1, and the
+retire goes first at edge 2 (or at edge 3 after a final record), as the
+interface's retire rule allows. This bounds the timeouts of one boundary.
+From phase 1 on, every cycle commits something while a timed-out entry waits.
+Each of the 16 entries commits at most once in the round, because a freed
+entry is granted again only at the next phase 0. Each retire needs a cycle in
+which it waited while an entry committed, except one retire that waited in the
+phase-0 cycle. So at most 16 entry commits and 17 retires fall in phases 1 to
+33, and the last timeout commits by the edge that ends phase 33, well within
+the phase 48 of the interface. If timeouts went after retires instead, a chain
+of retires after a HELLO could take every cycle of a round. The unit pulses
+``events.record_timeout`` in the cycle after the commit edge of each
+timed-out entry, and the register file counts it in ``CNT_RECORD_TIMEOUT`` and
+raises the decoder cause in that cycle, so a clear of either in that cycle
+keeps the event.
+
+The outcome table keeps an owed bit per ID next to in flight. A timed-out
+entry owes its record from the timeout. A final record of its ID in the
+running session that reaches the record stage clears the entry's owed flag,
+as does ``ctrl.clear_owed``, which pulses in the cycle of a write of 1 to
+``RECORD_TIMEOUT.CLEAR_OWED`` that completes without an error. The commit
+copies the flag into the table. After the commit the same record or pulse
+clears the table's bit, and at the commit edge itself it wins over the bit
+that the commit writes. A record with another session number clears nothing,
+because it was owed to an earlier run. The push check reads in flight and
+owed from the same table lookup and refuses either as ID busy, so its timing
+is unchanged, and the commit edge that clears in flight sets owed at once,
+which leaves no cycle in which the ID looks free.
 
 A record taken with the not-decoded bit sets its entry's unreliable flag, and
 when that record completes the entry the commit takes the flag from the record

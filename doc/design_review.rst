@@ -8,8 +8,9 @@ such as operations that meet on the same state, full queues, and errors and
 resets in the middle of an operation, and they recomputed its budgets. Only
 faults that could be shown with a failing case were reported. Rows 1 to 19 are
 those findings. Rows 20 to 25 were found later by reading the plan against the
-specification, and rows 26 and 27 by the verification of release 1.0. They
-are handled the same way.
+specification, and rows 26 and 27 by the verification of release 1.0. Rows 28
+to 31 are findings of an independent review of the record timeout and the
+not-decoded bit against the specifications. They are handled the same way.
 
 Each row gives the failing case, its severity, how the design avoids it, and
 the test in ``dv/tests/tests.list`` that would fail without the fix. A fault is
@@ -240,10 +241,10 @@ written.
        the controller is reset. A reset of the decoder alone strands
        operations in the same way.
      - serious
-     - An operation whose final record has not come by the phase 0 that lies
-       ``RECORD_TIMEOUT`` boundaries after its last active round closed times
-       out and commits as if the record had come then, with the unreliable
-       flag set. The timeout raises the decoder cause and counts in
+     - An operation whose final record has not come by the first phase 0
+       that lies at least ``RECORD_TIMEOUT`` boundaries after its last active
+       round closed times out and commits as if the record had come then, with
+       the unreliable flag set. The timeout raises the decoder cause and counts in
        ``CNT_RECORD_TIMEOUT``.
      - pending
    * - 27
@@ -254,6 +255,55 @@ written.
      - The decoder sets the not-decoded bit (bit 12) in every record of an
        operation that it did not decode, and a record taken with that bit
        makes its operation unreliable.
+     - pending
+   * - 28
+     - With ``RECORD_TIMEOUT`` at 256, a measure with ID 5 has its active
+       round in round 100, and the host holds the decoder's output back from
+       round 90 to round 400. The measure times out at phase 0 of round 357,
+       software pushes ID 5 again, and the decoder's final record of the old
+       measure arrives in round 401. It is taken for the new operation, which
+       commits as reliable with the wrong outcome before its own correction.
+     - serious
+     - A timeout commit sets the owed bit of its ID (``OUTCOME`` bit 4), and
+       a push of an owed ID is refused as ID busy. A final record of the ID in
+       the running session is dropped and clears the bit, and a write of 1 to
+       ``RECORD_TIMEOUT.CLEAR_OWED`` clears every owed bit.
+     - pending
+   * - 29
+     - In the case of row 28 without the reuse, the measure commits in round
+       357 and its correction arrives in round 401 and is dropped, so the
+       operation commits before its final correction. The decoder states its
+       latency only without a backlog, so no value of ``RECORD_TIMEOUT`` is
+       safe for every backpressure.
+     - serious
+     - Accepted and stated in the interface (Commit). Keeping the operation in
+       flight until its record comes would bring back the hang of row 26, so
+       it commits with the unreliable flag, the late record is dropped and
+       counted, and row 28 keeps that record away from a later operation.
+     - pending
+   * - 30
+     - An operation is stranded by a reset of the decoder, and software then
+       lowers ``RECORD_TIMEOUT`` from 256 to 64 after 110 rounds. A count that
+       must equal the timeout never meets it again, so the entry is held until
+       reset, and 16 such entries stop every merge, split and measure.
+     - serious
+     - The count of boundaries is compared as at least the timeout, so a
+       lowered timeout times out every waiting operation that it has passed
+       at the next phase 0. A write completed in a phase-0 cycle applies from
+       the next phase 0.
+     - pending
+   * - 31
+     - Fifteen operations time out at one phase 0, and the final record of
+       another is accepted in phase 2 and decides an armed non-Pauli
+       conditional. The interface did not say whether that commit may wait
+       behind the timeouts, so a model could not predict its commit edge, the
+       log order or the issue cycle.
+     - minor
+     - A record that completes its operation commits at the edge after the
+       one that accepts it, a complete operation whose record came goes
+       before any timed-out one, and retires keep their edges. The timeouts
+       take the other cycles and all commit by phase 48 (by phase 33 in this
+       design).
      - pending
 
 Decoder
