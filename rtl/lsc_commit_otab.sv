@@ -20,40 +20,45 @@ module lsc_commit_otab
     output otab_row_t rd_row      [ ReadPorts]
 );
 
-  otab_row_t rows[NumOpIds];
+  otab_row_t rows     [NumOpIds];
+  otab_row_t rows_next[NumOpIds];
 
   // Update rows, a set winning over a commit. At most one commit port is
   // valid in a cycle. A late final record or CLEAR_OWED at the commit edge
   // of a timeout wins over the owed bit that the commit sets, because the
   // record it waits for has then come or will never come.
+  always_comb begin
+    for (int i = 0; i < NumOpIds; i++) begin
+      rows_next[i] = rows[i];
+      if (set_valid && (set_id == op_id_t'(i))) begin
+        rows_next[i].in_flight = 1'b1;
+        rows_next[i].committed = 1'b0;
+      end else begin
+        for (int w = 0; w < WritePorts; w++) begin
+          if (commit_valid[w] && (commit_data[w].op_id == op_id_t'(i))) begin
+            rows_next[i] = '{
+                owed: commit_owed[w],
+                in_flight: 1'b0,
+                committed: 1'b1,
+                outcome: commit_data[w].outcome,
+                unreliable: commit_data[w].unreliable
+            };
+          end
+        end
+      end
+      if (clear_owed || (settle_valid && (settle_id == op_id_t'(i)))) begin
+        rows_next[i].owed = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < NumOpIds; i++) begin
         rows[i] <= '0;
       end
     end else begin
-      for (int i = 0; i < NumOpIds; i++) begin
-        logic owed;
-        owed = rows[i].owed;
-        if (set_valid && (set_id == op_id_t'(i))) begin
-          rows[i].in_flight <= 1'b1;
-          rows[i].committed <= 1'b0;
-        end else begin
-          for (int w = 0; w < WritePorts; w++) begin
-            if (commit_valid[w] && (commit_data[w].op_id == op_id_t'(i))) begin
-              rows[i].in_flight  <= 1'b0;
-              rows[i].committed  <= 1'b1;
-              rows[i].outcome    <= commit_data[w].outcome;
-              rows[i].unreliable <= commit_data[w].unreliable;
-              owed = commit_owed[w];
-            end
-          end
-        end
-        if (clear_owed || (settle_valid && (settle_id == op_id_t'(i)))) begin
-          owed = 1'b0;
-        end
-        rows[i].owed <= owed;
-      end
+      rows <= rows_next;
     end
   end
 
