@@ -33,6 +33,7 @@ module lsc_commit_formal
     input round_t                    round,
     input logic                      boundary,
     input timeout_t                  record_timeout,
+    input logic                      clear_owed,
     input op_id_t                    watch_id
 );
 
@@ -55,6 +56,7 @@ module lsc_commit_formal
       .rst_n         (rst_n),
       .session       (session),
       .record_timeout(record_timeout),
+      .clear_owed    (clear_owed),
       .cadence       (cadence),
       .alloc         (alloc),
       .parity_res    (parity_res),
@@ -400,6 +402,12 @@ module lsc_commit_formal
     m_watch_rules : assume (!rst_n || watch_ok);
   end
 
+  // Push only an ID that the table shows not owed, as the push check does
+  always_comb begin
+    m_push_not_owed :
+    assume (!rst_n || !set_valid || ((otab_id[0] == set_id) && !otab_push.row[0].owed));
+  end
+
   // The invariants below tie the unit's registers to the tracked entries, so
   // that every property is inductive in one step.
 
@@ -432,7 +440,8 @@ module lsc_commit_formal
           && (!held[e] || (u_commit.ent_has_end[e] == got_end[e]))
           && (!held[e] || !u_commit.ent_has_final[e] || got_final[e])
           && (!held[e] || !got_end[e] || (u_commit.ent_wait[e] == waited[e]))
-          && (!u_commit.ent_timed_out[e] || u_commit.ent_has_final[e]);
+          && (!u_commit.ent_timed_out[e] || u_commit.ent_has_final[e])
+          && (!u_commit.ent_owed[e] || u_commit.ent_timed_out[e]);
     end
   end
 
@@ -593,6 +602,29 @@ module lsc_commit_formal
     a_commit_once : assert (!rst_n || !watch_commit || watch_flight);
   end
 
+  // Never show an ID owed a record while it is in flight, so that a late
+  // record cannot be taken for a later operation
+  always_comb begin
+    a_owed_not_in_flight :
+    assert (!rst_n || !u_commit.u_otab.rows[watch_id].owed || !watch_flight || watch_commit);
+  end
+
+  // Set the owed bit of an ID only at the commit of a timed-out entry
+  logic watch_owed_q;
+  logic timeout_commit_q;
+
+  always_ff @(posedge clk) begin
+    watch_owed_q <= u_commit.u_otab.rows[watch_id].owed;
+    timeout_commit_q <= u_commit.otab_owed[1] && u_commit.otab_valid[1]
+        && (u_commit.otab_data[1].op_id == watch_id);
+  end
+
+  always_comb begin
+    a_owed_by_timeout :
+    assert (first_cycle || !rst_n || watch_owed_q || !u_commit.u_otab.rows[watch_id].owed
+        || (timeout_commit_q && watch_commit));
+  end
+
   // Commit at the edge after the final record when the parity and end are in
   logic   prompt_now;
   logic   prompt_q   [2];
@@ -689,6 +721,10 @@ module lsc_commit_formal
 
   always_comb begin
     c_timeout_commit : cover (rst_n && u_commit.events.record_timeout);
+  end
+
+  always_comb begin
+    c_owed_set : cover (rst_n && u_commit.otab_owed[1] && u_commit.otab_valid[1]);
   end
 
   always_comb begin
