@@ -294,7 +294,7 @@ module lsc_sched_checker
         head_here
     ));
 `endif
-
+    // Empty heads after reset
     a_head_reset :
     assert property (@(posedge clk) !rst_n |=> !head_valid[p]);
 
