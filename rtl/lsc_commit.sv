@@ -6,6 +6,8 @@ module lsc_commit
     input  logic                           clk,
     input  logic                           rst_n,
     input  session_t                       session,
+    input  timeout_t                       record_timeout,
+    input  logic                           clear_owed,
            lsc_cadence_if.dst              cadence,
            lsc_alloc_if.commit             alloc,
            lsc_parity_res_if.commit        parity_res,
@@ -31,32 +33,37 @@ module lsc_commit
   entry_vec_t ent_has_par;
   entry_vec_t ent_has_end;
   entry_vec_t ent_has_final;
+  entry_vec_t ent_timed_out;
+  entry_vec_t ent_owed;
 
   // Entry data
-  op_id_t     ent_op_id      [CommitEntries];
-  patch_t     ent_target     [CommitEntries];
-  pauli_t     ent_pauli      [CommitEntries];
-  xform_t     ent_xform      [CommitEntries];
-  logic       ent_par_value  [CommitEntries];
-  round_t     ent_par_round  [CommitEntries];
-  logic       ent_unreliable [CommitEntries];
-  logic       ent_time       [CommitEntries];
-  pauli_t     ent_flip       [CommitEntries];
+  op_id_t     ent_op_id       [CommitEntries];
+  patch_t     ent_target      [CommitEntries];
+  pauli_t     ent_pauli       [CommitEntries];
+  xform_t     ent_xform       [CommitEntries];
+  logic       ent_par_value   [CommitEntries];
+  round_t     ent_par_round   [CommitEntries];
+  logic       ent_unreliable  [CommitEntries];
+  logic       ent_time        [CommitEntries];
+  pauli_t     ent_flip        [CommitEntries];
+  timeout_t   ent_wait        [CommitEntries];
 
   // Record stage
   logic       rec_valid;
   logic       rec_session_ok;
+  op_id_t     rec_id;
   entry_vec_t rec_match;
   logic       rec_final;
   logic       rec_time;
+  logic       rec_not_decoded;
   pauli_t     rec_flip;
 
   // Decode allocations per entry
   entry_vec_t alloc_hit;
-  op_id_t     alloc_op_id    [CommitEntries];
-  patch_t     alloc_target   [CommitEntries];
-  pauli_t     alloc_pauli    [CommitEntries];
-  xform_t     alloc_xform    [CommitEntries];
+  op_id_t     alloc_op_id     [CommitEntries];
+  patch_t     alloc_target    [CommitEntries];
+  pauli_t     alloc_pauli     [CommitEntries];
+  xform_t     alloc_xform     [CommitEntries];
 
   always_comb begin
     alloc_hit = '0;
@@ -116,11 +123,13 @@ module lsc_commit
   end
 
   always_ff @(posedge clk) begin
-    rec_session_ok <= cor_tdata[RecSessionLsb+:SessionW] == session;
-    rec_match      <= cor_match;
-    rec_final      <= cor_tdata[RecFinalBit];
-    rec_time       <= cor_tdata[RecTimeBit];
-    rec_flip       <= {cor_tdata[RecFrameXBit], cor_tdata[RecFrameZBit]};
+    rec_session_ok  <= cor_tdata[RecSessionLsb+:SessionW] == session;
+    rec_id          <= cor_id;
+    rec_match       <= cor_match;
+    rec_final       <= cor_tdata[RecFinalBit];
+    rec_time        <= cor_tdata[RecTimeBit];
+    rec_not_decoded <= cor_tdata[RecNotDecodedBit];
+    rec_flip        <= {cor_tdata[RecFrameXBit], cor_tdata[RecFrameZBit]};
   end
 
   // Take the record or drop it
@@ -155,6 +164,7 @@ module lsc_commit
 
   // Pick one ready entry, the one the record completes first
   entry_vec_t ready_held;
+  entry_vec_t ready_regular;
   entry_vec_t ready_go;
   entry_vec_t ready_first;
   entry_vec_t commit_vec;
@@ -167,10 +177,13 @@ module lsc_commit
   // own entry is never among them, since a record after a final is dropped.
   // They wait a cycle for a retire that waited in the cycle before, unless a
   // final record in the record stage holds the retire off once more.
+  // Timed-out entries go only when no entry with its final record is ready,
+  // so that they never move the commit of an operation whose record came.
   assign ready_held = ent_valid & ent_has_par & ent_has_end & ent_has_final;
+  assign ready_regular = ready_held & ~ent_timed_out;
   assign rec_final_staged = rec_valid && rec_final;
   assign held_defer = retire_wait_q && !rec_final_staged;
-  assign ready_go = held_defer ? '0 : ready_held;
+  assign ready_go = held_defer ? '0 : ((|ready_regular) ? ready_regular : ready_held);
 
   always_comb begin
     entry_vec_t below;
@@ -247,13 +260,17 @@ module lsc_commit
   commit_t    commit_next;
   frame_upd_t upd_next;
 
+  logic       held_owed;
+
   always_comb begin
     logic outcome;
     outcome = 1'b0;
     held_commit = '0;
     held_upd = '0;
+    held_owed = 1'b0;
     for (int e = 0; e < CommitEntries; e++) begin
       if (ready_first[e]) begin
+        held_owed              = ent_owed[e];
         outcome                = ent_par_value[e] ^ ent_time[e];
         held_commit.op_id      = ent_op_id[e];
         held_commit.outcome    = outcome;
@@ -276,7 +293,7 @@ module lsc_commit
         outcome                    = ent_par_value[e] ^ ent_time[e] ^ rec_time;
         rec_commit_data.op_id      = ent_op_id[e];
         rec_commit_data.outcome    = outcome;
-        rec_commit_data.unreliable = ent_unreliable[e];
+        rec_commit_data.unreliable = ent_unreliable[e] || rec_not_decoded;
         rec_commit_data.round      = ent_par_round[e];
         rec_upd.patch              = ent_target[e];
         rec_upd.pauli              = (outcome ? ent_pauli[e] : PauliI) ^ ent_flip[e] ^ rec_flip;
@@ -356,6 +373,42 @@ module lsc_commit
     end
   end
 
+  // Time out an entry whose final record has not come once the boundaries
+  // since its last active round closed reach the timeout. The count is
+  // compared as at least, so that a lowered timeout still catches entries
+  // that have passed it. An end report in a phase-0 cycle closed its round in
+  // the cycle before, so that boundary already counts.
+  entry_vec_t closed_now;
+  entry_vec_t timeout_now;
+  timeout_t wait_next[CommitEntries];
+
+  always_comb begin
+    for (int e = 0; e < CommitEntries; e++) begin
+      closed_now[e] = ent_has_end[e] || end_hit[e];
+      wait_next[e]  = end_hit[e] ? '0 : ent_wait[e];
+      if (cadence.boundary && closed_now[e] && wait_next[e] != '1) begin
+        wait_next[e] = wait_next[e] + 1'b1;
+      end
+      timeout_now[e] = cadence.boundary && ent_valid[e] && closed_now[e] && !final_now[e]
+          && wait_next[e] >= record_timeout;
+    end
+  end
+
+  // Keep a timed-out entry owing its record until a final record of its ID
+  // reaches the record stage or software clears the owed bits
+  entry_vec_t late_final;
+
+  assign late_final = (rec_valid && rec_session_ok && rec_final) ? rec_hit : '0;
+
+  // Count a timed-out entry when it commits, which is one per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events.record_timeout <= 1'b0;
+    end else begin
+      events.record_timeout <= |(commit_vec & ent_timed_out);
+    end
+  end
+
   // Update entry state
   entry_vec_t valid_kept;
   entry_vec_t valid_next;
@@ -369,11 +422,15 @@ module lsc_commit
       ent_has_par   <= '0;
       ent_has_end   <= '0;
       ent_has_final <= '0;
+      ent_timed_out <= '0;
+      ent_owed      <= '0;
     end else begin
       ent_valid     <= valid_next;
       ent_has_par   <= ~alloc_hit & (ent_has_par | par_hit);
       ent_has_end   <= ~alloc_hit & (ent_has_end | end_hit);
-      ent_has_final <= ~alloc_hit & final_now;
+      ent_has_final <= ~alloc_hit & (final_now | timeout_now);
+      ent_timed_out <= ~alloc_hit & (ent_timed_out | timeout_now);
+      ent_owed      <= ~alloc_hit & ~late_final & (clear_owed ? '0 : (ent_owed | timeout_now));
     end
   end
 
@@ -388,10 +445,13 @@ module lsc_commit
         ent_unreliable[e] <= 1'b0;
         ent_time[e]       <= 1'b0;
         ent_flip[e]       <= PauliI;
+        ent_wait[e]       <= '0;
       end else begin
-        ent_time[e]       <= time_now[e];
-        ent_flip[e]       <= flip_now[e];
-        ent_unreliable[e] <= ent_unreliable[e] || era_hit[e] || (par_hit[e] && par_erased[e]);
+        ent_time[e] <= time_now[e];
+        ent_flip[e] <= flip_now[e];
+        ent_wait[e] <= wait_next[e];
+        ent_unreliable[e] <= ent_unreliable[e] || era_hit[e] || (par_hit[e] && par_erased[e])
+            || (take_vec[e] && rec_not_decoded) || timeout_now[e];
         if (par_hit[e]) begin
           ent_par_value[e] <= par_value[e];
           ent_par_round[e] <= par_round[e];
@@ -530,11 +590,14 @@ module lsc_commit
   // from flops and only the late record commit picks the port
   logic    otab_valid[OtabWritePorts];
   commit_t otab_data [OtabWritePorts];
+  logic    otab_owed [OtabWritePorts];
 
   assign otab_valid[0] = rec_commit;
   assign otab_data[0]  = rec_commit_data;
+  assign otab_owed[0]  = 1'b0;
   assign otab_valid[1] = ((|ready_go) && !rec_commit) || retire_take;
   assign otab_data[1]  = retire_take ? retire_data : held_commit;
+  assign otab_owed[1]  = held_owed && !retire_take;
 
   // Update the table at the commit edge, so that a push in the next cycle finds
   // the ID free, a cycle ahead of the broadcast
@@ -548,6 +611,10 @@ module lsc_commit
       .set_id      (otab_push.set_id),
       .commit_valid(otab_valid),
       .commit_data (otab_data),
+      .commit_owed (otab_owed),
+      .settle_valid(rec_valid && rec_session_ok && rec_final),
+      .settle_id   (rec_id),
+      .clear_owed  (clear_owed),
       .rd_id       (otab_id),
       .rd_row      (otab_row)
   );
