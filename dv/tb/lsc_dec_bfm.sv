@@ -6,8 +6,13 @@
 //   stall_events(input bit on)
 //   send_record(input logic [31:0] record)      queue one record, return at once
 //   wait_records()                              return when the queue is empty
+//   withhold(id, on, which)                     drop records of an ID unsent
+//   mark_not_decoded(id, on, which)             set bit 12 in records of an ID
+//                                               (which: RecordsAll, RecordsFinal
+//                                               or RecordsNotFinal)
 //   event_frames[$], event_frame_end[$]          frames of 18 beats, cycle of the last
 //   records_sent[$], record_cycle[$]            accepted records and their cycles
+//   records_withheld[$]                         records dropped unsent
 //
 // Records leave in queue order, one per cycle at most.
 
@@ -39,6 +44,9 @@ module lsc_dec_bfm
   logic [31:0] outgoing[$];
   logic [31:0] records_sent[$];
   longint record_cycle[$];
+  logic [31:0] records_withheld[$];
+  int withheld_ids[int];
+  int not_decoded_ids[int];
   bit presented;
 
   initial begin
@@ -72,11 +80,36 @@ module lsc_dec_bfm
     while (outgoing.size() > 0) @(posedge clk);
   endtask
 
+  task automatic withhold(input int id, input bit on, input int which = RecordsAll);
+    if (on) withheld_ids[id] = which;
+    else if (withheld_ids.exists(id)) withheld_ids.delete(id);
+  endtask
+
+  task automatic mark_not_decoded(input int id, input bit on, input int which = RecordsAll);
+    if (on) not_decoded_ids[id] = which;
+    else if (not_decoded_ids.exists(id)) not_decoded_ids.delete(id);
+  endtask
+
+  function automatic bit record_chosen(int chosen[int], logic [31:0] record);
+    int id;
+    id = int'(record[7:0]);
+    if (!chosen.exists(id)) return 1'b0;
+    if (chosen[id] == RecordsFinal) return record[8];
+    if (chosen[id] == RecordsNotFinal) return !record[8];
+    return 1'b1;
+  endfunction
+
   // Drive the ready line and the next record
   always @(negedge clk) begin
     ev_tready = !events_stalled && !rng_percent(rng, event_backpressure);
     if (!presented) begin
+      // Drop withheld records before they are presented
+      while (outgoing.size() > 0 && record_chosen(
+          withheld_ids, outgoing[0]
+      ))
+      records_withheld.push_back(outgoing.pop_front());
       if (outgoing.size() > 0 && !rng_percent(rng, record_gap)) begin
+        if (record_chosen(not_decoded_ids, outgoing[0])) outgoing[0][12] = 1'b1;
         cor_tvalid = 1'b1;
         cor_tdata  = outgoing[0];
         presented  = 1'b1;

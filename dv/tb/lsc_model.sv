@@ -197,6 +197,7 @@ package lsc_model_pkg;
     int rounds_to_settle;
     int rounds_settled;
     bit remote;
+    bit timed_out;
   } op_t;
 
   typedef struct {
@@ -264,7 +265,19 @@ package lsc_model_pkg;
     bit retire;
     longint commit_first;
     longint commit_last;
+    logic [3:0] loose;
   } log_entry_t;
+
+  // An operation committed by the record timeout. Until cycle last the
+  // design may still take a record for it, or drop it, so each such record
+  // leaves the bits it could change uncompared.
+  typedef struct {
+    longint first;
+    longint last;
+    bit reliable_otherwise;
+    int target;
+    logic [1:0] pauli;
+  } timeout_window_t;
 
   // A retire that may commit from cycle first to cycle last. Its request, which
   // names the round of its log entry, falls between first and request_last.
@@ -323,6 +336,8 @@ package lsc_model_pkg;
     int link_timeout;
     int link_timeout_active;
     longint link_timeout_write_cycle;
+    int record_timeout;
+    longint record_timeout_write_cycle;
     int patch_base_shadow[NumPatches];
     int patch_count_shadow[NumPatches];
     int patch_dist_shadow[NumPatches];
@@ -350,6 +365,9 @@ package lsc_model_pkg;
     longint irq_changed;
     int counters[NumCounters];
     longint counter_changed[NumCounters];
+    int counter_above[NumCounters];
+    int counter_below[NumCounters];
+    logic [6:0] irq_loose;
     int refuse_reason;
     longint refuse_changed;
     bit log_overflow;
@@ -425,6 +443,12 @@ package lsc_model_pkg;
     longint otab_uncertain_until[NumIds];
     longint commit_cycle_of[NumIds];
     int total_commits;
+    logic [3:0] otab_loose[NumIds];
+    timeout_window_t timeouts[int];
+    longint timeout_until;
+    bit frame_loose;
+    int total_timeouts;
+    int timeout_records;
 
     // Conditionals, frame
     cond_t conds[int];
@@ -524,6 +548,8 @@ package lsc_model_pkg;
       link_timeout = 16;
       link_timeout_active = 16;
       link_timeout_write_cycle = -100;
+      record_timeout = RecordTimeoutReset;
+      record_timeout_write_cycle = -100;
       for (int p = 0; p < NumPatches; p++) begin
         patch_base_shadow[p] = 0;
         patch_count_shadow[p] = 0;
@@ -590,7 +616,10 @@ package lsc_model_pkg;
       for (int i = 0; i < NumCounters; i++) begin
         counters[i] = 0;
         counter_changed[i] = cycle;
+        counter_above[i] = 0;
+        counter_below[i] = 0;
       end
+      irq_loose = '0;
       refuse_reason = 0;
       refuse_changed = cycle;
       log_overflow = 1'b0;
@@ -637,7 +666,11 @@ package lsc_model_pkg;
         otab_changed[i] = cycle;
         otab_uncertain_until[i] = -1;
         commit_cycle_of[i] = -1;
+        otab_loose[i] = '0;
       end
+      timeouts.delete();
+      timeout_until = -100;
+      frame_loose   = 1'b0;
       conds.delete();
       frame_uncertain_until = -1;
       issue_valid_seen = 1'b0;
@@ -1523,7 +1556,7 @@ package lsc_model_pkg;
     function bit address_listed(logic [11:0] address);
       logic [11:0] a;
       a = {address[11:2], 2'b00};
-      if (a <= RegCntLinkErr) return 1'b1;
+      if (a <= RegRecordTimeout) return 1'b1;
       if (a >= RegPatchRange && a < RegPatchRange + 12'h040) return 1'b1;
       if (a >= RegOutcome && a < RegOutcome + 12'h400) return 1'b1;
       if (a >= RegMap && a < RegMap + 12'h200) return 1'b1;
@@ -1579,7 +1612,7 @@ package lsc_model_pkg;
           compare_read("QUEUE.REFUSE", sample.prdata, {13'h0, 3'(refuse_reason), 16'h0},
                        32'h0007_0000);
       end else if (a == RegFrame) begin
-        if (cycle > frame_uncertain_until) begin
+        if (cycle > frame_uncertain_until && !timeout_settling() && !frame_loose) begin
           expected = '0;
           for (int p = 0; p < NumPatches; p++) begin
             expected[p]   = frame[p][1];
@@ -1588,20 +1621,23 @@ package lsc_model_pkg;
           compare_read("FRAME", sample.prdata, expected, '1);
         end
       end else if (a == RegXform) begin
-        if (cycle > frame_uncertain_until) begin
+        if (cycle > frame_uncertain_until && !timeout_settling()) begin
           for (int p = 0; p < NumPatches; p++) expected[4*p+:4] = xform[p];
           compare_read("XFORM", sample.prdata, expected, '1);
         end
       end else if (a == RegLogStatus) begin
-        if (cycle > log_uncertain_until + 2) compare_log_status(sample.prdata);
+        if (cycle > log_uncertain_until + 2 && !timeout_settling())
+          compare_log_status(sample.prdata);
       end else if (a == RegIrqStatus) begin
-        if (cycle - irq_changed > 4)
-          compare_read("IRQ_STATUS", sample.prdata, {25'h0, irq_status}, 32'h7F);
-      end else if (a >= RegCntMaskLate && a <= RegCntLinkErr) begin
+        if (cycle - irq_changed > 4 && !timeout_settling())
+          compare_read("IRQ_STATUS", sample.prdata, {25'h0, irq_status}, 32'h7F & ~32'(irq_loose));
+      end else if (a == RegRecordTimeout) begin
+        compare_read("RECORD_TIMEOUT", sample.prdata, 32'(record_timeout), '1);
+      end else if (a >= RegCntMaskLate && a <= RegCntRecordTimeout) begin
         int which;
         which = int'((a - RegCntMaskLate) >> 2);
-        if (cycle - counter_changed[which] > 4)
-          compare_read(counter_name(which), sample.prdata, 32'(counters[which]), '1);
+        if (cycle - counter_changed[which] > 4 && !(which == CntRecordTimeout && timeout_settling()))
+          compare_counter(which, sample.prdata);
       end else if (a >= RegOutcome && a < RegOutcome + 12'h400) begin
         int id;
         id = int'((a - RegOutcome) >> 2);
@@ -1636,13 +1672,32 @@ package lsc_model_pkg;
           compare_read(
               $sformatf("OUTCOME[%0d]", id), sample.prdata, {
               28'h0, otab_unreliable[id], otab_outcome[id], otab_committed[id], otab_in_flight[id]},
-              32'hF);
+              32'hF & ~32'(otab_loose[id]));
       end else if (a >= RegMap && a < RegMap + 12'h200) begin
         int k;
         k = int'((a - RegMap) >> 2);
         for (int i = 0; i < 8; i++) expected[4*i+:4] = {1'b0, map_shadow[8*k+i][2:0]};
         compare_read($sformatf("MAP[%0d]", k), sample.prdata, expected, '1);
       end
+    endfunction
+
+    // A counter may read above or below the model's count by the events
+    // that the specification leaves free
+    function void compare_counter(int which, logic [31:0] seen);
+      int low, high;
+      low  = counters[which] - counter_below[which];
+      high = counters[which] + counter_above[which];
+      if (low < 0) low = 0;
+      if (high > 65535) high = 65535;
+      if ($isunknown(seen) || seen[31:16] != 0 || int'(seen[15:0]) < low || int'(seen[15:0]) > high)
+        report($sformatf("%s read %08h, expected %0d to %0d", counter_name(which), seen, low, high
+               ));
+    endfunction
+
+    // The design commits the operations of a timeout by phase 32, so
+    // registers that they change are not compared until then
+    function bit timeout_settling();
+      return cycle <= timeout_until + 4;
     endfunction
 
     function string counter_name(int which);
@@ -1656,7 +1711,8 @@ package lsc_model_pkg;
           "CNT_SYNC_ERR",
           "CNT_PUSH_REFUSED",
           "CNT_MAP_CONFLICT",
-          "CNT_LINK_ERR"
+          "CNT_LINK_ERR",
+          "CNT_RECORD_TIMEOUT"
       };
       return names[which];
     endfunction
@@ -1746,7 +1802,8 @@ package lsc_model_pkg;
                data[7:0],
                log_q[found].commit_cycle
                ));
-      if (data[8] !== log_q[found].outcome || data[9] !== log_q[found].unreliable
+      if ((data[8] !== log_q[found].outcome && !log_q[found].loose[2])
+          || (data[9] !== log_q[found].unreliable && !log_q[found].loose[3])
           || (log_q[found].round_known && int'(data[31:16]) != log_q[found].round
               && int'(data[31:16]) != log_q[found].round_late)
           || data[14:10] != 0)
@@ -1828,16 +1885,28 @@ package lsc_model_pkg;
         if (sample.pstrb[0]) begin
           irq_status  = irq_status & ~sample.pwdata[6:0];
           irq_changed = cycle;
+          if (!timeout_settling()) irq_loose = irq_loose & ~sample.pwdata[6:0];
         end
       end else if (a == RegIrqEnable) begin
         value = with_strobes({25'h0, irq_enable}, sample.pwdata, sample.pstrb);
         irq_enable = value[6:0];
         irq_changed = cycle;
-      end else if (a >= RegCntMaskLate && a <= RegCntLinkErr) begin
+      end else if (a >= RegCntMaskLate && a <= RegCntRecordTimeout) begin
         int which;
         which = int'((a - RegCntMaskLate) >> 2);
         counters[which] = 0;
         counter_changed[which] = cycle;
+        counter_above[which] = 0;
+        counter_below[which] = 0;
+      end else if (a == RegRecordTimeout) begin
+        value = with_strobes(32'(record_timeout), sample.pwdata, sample.pstrb);
+        if (value[11:0] < 1) error = 1'b1;
+        else begin
+          record_timeout = int'(value[11:0]);
+          record_timeout_write_cycle = cycle;
+          if (running && (phase == 63 || phase == 0))
+            note("RECORD_TIMEOUT written in phase 63 or 0");
+        end
       end else if (a >= RegPatchRange && a < RegPatchRange + 12'h040) begin
         int p;
         p = int'((a - RegPatchRange) >> 3);
@@ -2336,6 +2405,7 @@ package lsc_model_pkg;
                   "the event frame of round %0d was still open", round_number(k - 3)));
 
       decide(k);
+      record_timeouts(k);
 
       // Drop old rounds
       if (rounds.exists(k - 8)) rounds.delete(k - 8);
@@ -2834,6 +2904,8 @@ package lsc_model_pkg;
       op.rounds_to_settle = kind == KindMerge ? last - first + 1 : 1;
       op.rounds_settled = 0;
       op.remote = 1'b0;
+      op.timed_out = 1'b0;
+      if (timeouts.exists(op.id)) timeouts.delete(op.id);
       if (ops.exists(op.id))
         report($sformatf("ID %0d granted while it holds a commit entry", op.id));
       ops[op.id] = op;
@@ -3271,6 +3343,7 @@ package lsc_model_pkg;
       ops[id].closed = 1'b1;
       ops[id].close_cycle = cycle;
       if (ops[id].final_in && !ops[id].commit_scheduled) schedule_commit(id, cycle + 1, 1'b0);
+      if (ops[id].timed_out && timeout_until < cycle + 33) timeout_until = cycle + 33;
     endfunction
 
     function void observe_events(input port_sample_t sample);
@@ -3337,6 +3410,10 @@ package lsc_model_pkg;
         decoder_error("session");
         return;
       end
+      if (timeouts.exists(id) && timeouts[id].first <= cycle && cycle <= timeouts[id].last) begin
+        record_at_timeout(id, record);
+        return;
+      end
       if (!ops.exists(id) || ops[id].grant_cycle >= cycle) begin
         decoder_error("no entry");
         return;
@@ -3346,6 +3423,7 @@ package lsc_model_pkg;
         return;
       end
       trace($sformatf("record %08h", record));
+      if (record[12]) ops[id].unreliable = 1'b1;
       ops[id].flip ^= record[9];
       ops[id].frame_x ^= record[10];
       ops[id].frame_z ^= record[11];
@@ -3364,6 +3442,79 @@ package lsc_model_pkg;
       job.exact = exact;
       ops[id].commit_scheduled = 1'b1;
       commit_jobs.push_back(job);
+    endfunction
+
+    // Commit every operation whose final record is still missing at phase 0
+    // of round q+1+T. The model commits them all at once, ahead of the
+    // design, which has until phase 32, and compares nothing that they
+    // change until then.
+    function void record_timeouts(longint k);
+      int due[$];
+      foreach (ops[id])
+      if (!ops[id].final_in && !ops[id].timed_out && !retire_open(
+              id
+          ) && !(retire_windows.exists(
+              id
+          ) && !retire_windows[id].committed) && k >= ops[id].last_active + 1 + record_timeout)
+        due.push_back(id);
+      foreach (due[i]) begin
+        int id;
+        id = due[i];
+        if (total_timeouts < 64)
+          note($sformatf(
+               "ID %0d times out, last active round %0d, RECORD_TIMEOUT %0d",
+               id,
+               round_number(
+                   ops[id].last_active
+               ),
+               record_timeout
+               ));
+        timeouts[id] = '{
+            first: cycle,
+            last: cycle + 33,
+            reliable_otherwise: !ops[id].unreliable,
+            target: ops[id].target,
+            pauli: ops[id].pauli
+        };
+        ops[id].timed_out = 1'b1;
+        ops[id].unreliable = 1'b1;
+        ops[id].final_in = 1'b1;
+        ops[id].final_cycle = cycle;
+        count(CntRecordTimeout);
+        raise(IrqDecoder);
+        total_timeouts++;
+        if (timeout_until < cycle + 33) timeout_until = cycle + 33;
+        if (ops[id].closed) begin
+          commit(id, 1'b0);
+          otab_uncertain_until[id] = cycle + 37;
+        end
+      end
+    endfunction
+
+    // A record for an operation that timed out, taken before the design's
+    // commit or dropped, as the design chooses
+    function void record_at_timeout(int id, logic [31:0] record);
+      logic [3:0] loose;
+      timeout_records++;
+      note($sformatf("record %08h meets the timeout of ID %0d", record, id));
+      counter_above[CntDecoderErr]++;
+      irq_loose[IrqDecoder] = 1'b1;
+      loose = '0;
+      if (record[9]) loose[2] = 1'b1;
+      if (record[8] && timeouts[id].reliable_otherwise && !record[12]) begin
+        loose[3] = 1'b1;
+        counter_below[CntRecordTimeout]++;
+      end
+      if (record[10] || record[11] || (record[9] && timeouts[id].pauli != PauliI)) begin
+        if (!frame_loose) note("FRAME is no longer compared");
+        frame_loose = 1'b1;
+      end
+      otab_loose[id] |= loose;
+      foreach (log_q[i]) if (log_q[i].id == id) log_q[i].loose |= loose;
+      if (loose[2])
+        foreach (conds[s])
+        if ((conds[s].need0 && conds[s].id0 == id) || (conds[s].need1 && conds[s].id1 == id))
+          note($sformatf("conditional %0d waits on ID %0d, whose outcome is free", s, id));
     endfunction
 
     // One commit per cycle; jobs that meet in a cycle lose their exact timing
@@ -3411,6 +3562,7 @@ package lsc_model_pkg;
       total_commits++;
 
       // Outcome table
+      otab_loose[id] = '0;
       otab_in_flight[id] = 1'b0;
       otab_committed[id] = 1'b1;
       otab_outcome[id] = outcome;
@@ -3429,6 +3581,7 @@ package lsc_model_pkg;
       entry.retire = retire;
       entry.commit_first = cycle;
       entry.commit_last = cycle;
+      entry.loose = '0;
 
       // A retire carries the round of its request, which falls early in its
       // window, and commits anywhere in the window
@@ -3667,7 +3820,8 @@ package lsc_model_pkg;
 
     function void check_irq(input port_sample_t sample);
       bit expected;
-      if (cycle - irq_changed <= 4) return;
+      if (cycle - irq_changed <= 4 || timeout_settling()) return;
+      if ((irq_loose & irq_enable) != 0) return;
       expected = |(irq_status & irq_enable);
       if (sample.irq !== expected)
         report($sformatf(
@@ -3713,6 +3867,13 @@ package lsc_model_pkg;
             name,
             worst_arm_latency,
             arm_latency_samples
+        );
+      if (total_timeouts > 0 || timeout_records > 0)
+        $display(
+            "%s: %0d operations timed out, %0d records met a timeout and were compared both ways",
+            name,
+            total_timeouts,
+            timeout_records
         );
       if (inexact_issues > 0)
         $display(

@@ -44,6 +44,8 @@ package lsc_tb_pkg;
   localparam logic [11:0] RegCntPushRefused = 12'h05C;
   localparam logic [11:0] RegCntMapConflict = 12'h060;
   localparam logic [11:0] RegCntLinkErr = 12'h064;
+  localparam logic [11:0] RegCntRecordTimeout = 12'h068;
+  localparam logic [11:0] RegRecordTimeout = 12'h06C;
   localparam logic [11:0] RegPatchRange = 12'h080;
   localparam logic [11:0] RegPatchCfg = 12'h084;
   localparam logic [11:0] RegOutcome = 12'h400;
@@ -60,7 +62,17 @@ package lsc_tb_pkg;
   localparam int CntPushRefused = 7;
   localparam int CntMapConflict = 8;
   localparam int CntLinkErr = 9;
-  localparam int NumCounters = 10;
+  localparam int CntRecordTimeout = 10;
+  localparam int NumCounters = 11;
+
+  // Record timeout in rounds
+  localparam int RecordTimeoutReset = 256;
+  localparam int RecordTimeoutMax = 4095;
+
+  // Records of an ID that the decoder model withholds or marks not decoded
+  localparam int RecordsAll = 0;
+  localparam int RecordsFinal = 1;
+  localparam int RecordsNotFinal = 2;
 
   // Interrupt causes
   localparam int IrqLate = 0;
@@ -244,7 +256,7 @@ package lsc_tb_pkg;
 
   // Correction record
   function automatic logic [31:0] correction(int id, bit final_record, bit flip, bit frame_x,
-                                             bit frame_z, int session);
+                                             bit frame_z, int session, bit not_decoded = 1'b0);
     logic [31:0] word;
     word = '0;
     word[7:0] = 8'(id);
@@ -252,6 +264,7 @@ package lsc_tb_pkg;
     word[9] = flip;
     word[10] = frame_x;
     word[11] = frame_z;
+    word[12] = not_decoded;
     word[23:16] = 8'(session);
     return word;
   endfunction

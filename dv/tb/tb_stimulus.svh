@@ -45,6 +45,7 @@ typedef struct {
   bit committed;
   bit unreliable;
   bit expect_unreliable;
+  bit unreliable_free;
 } intent_t;
 
 typedef struct {
@@ -352,6 +353,7 @@ task automatic intend(input int side, input int id, input bit outcome, input int
   intent.committed = 1'b0;
   intent.unreliable = 1'b0;
   intent.expect_unreliable = 1'b0;
+  intent.unreliable_free = 1'b0;
   intents[side][id] = intent;
 endtask
 
@@ -638,7 +640,7 @@ task automatic drain_log(input int side);
     if (!intents[side][id].valid) continue;
     intents[side][id].committed  = 1'b1;
     intents[side][id].unreliable = data[9];
-    if (data[9] !== intents[side][id].expect_unreliable)
+    if (!intents[side][id].unreliable_free && data[9] !== intents[side][id].expect_unreliable)
       fail($sformatf(
            "block %0d: ID %0d committed with unreliable %0d, the stimulus expects %0d",
            side,
