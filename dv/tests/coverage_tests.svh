@@ -8,7 +8,7 @@ typedef struct {
   bit refused;
 } strobe_target_t;
 
-strobe_target_t strobe_targets[14] = '{
+strobe_target_t strobe_targets[15] = '{
     '{"CTRL", RegAddrCtrl, 32'h0000_5A00, 1'b0},
     '{"START_ROUND", RegAddrStartRound, 32'h1234_5678, 1'b0},
     '{"DEADLINE", RegAddrDeadline, 32'h0000_0014, 1'b0},
@@ -20,6 +20,7 @@ strobe_target_t strobe_targets[14] = '{
     '{"IRQ_STATUS", RegAddrIrqStatus, 32'h0000_0000, 1'b0},
     '{"IRQ_ENABLE", RegAddrIrqEnable, 32'h0000_0000, 1'b0},
     '{"CNT_MASK_LATE", RegAddrCntMaskLate, 32'h0000_0000, 1'b0},
+    '{"RECORD_TIMEOUT", RegAddrRecordTimeout, 32'h0000_0100, 1'b0},
     '{"PATCH_RANGE[1]", RegAddrPatchRange + 12'h008, 32'h0010_0020, 1'b0},
     '{"PATCH_CFG[1]", RegAddrPatchCfg + 12'h008, 32'h0000_0005, 1'b0},
     '{"MAP[3]", RegAddrMap + 12'h00C, 32'h0000_0000, 1'b0}
@@ -62,8 +63,8 @@ task automatic strobe_writes_test();
                    "PATCH_RANGE[2] ending at 1,025");
 
   regs_note("unlisted addresses");
-  regs_read(inst, 12'h068, unused, err);
-  if (!err) regs_fail("read of unlisted 0x068 completed without pslverr");
+  regs_read(inst, 12'h070, unused, err);
+  if (!err) regs_fail("read of unlisted 0x070 completed without pslverr");
   regs_write_check(inst, 12'hA00, 32'hFFFF_FFFF, 4'hF, 1, "unlisted 0xA00");
 
   // Leave the block as the reset left it

@@ -108,6 +108,7 @@ function automatic bit spec_field(string register, string field, output int shif
     "START_ROUND": if (field == "ROUND") {shift, width} = {32'd0, 32'd16};
     "DEADLINE": if (field == "D") {shift, width} = {32'd0, 32'd6};
     "LINK_TIMEOUT": if (field == "CYCLES") {shift, width} = {32'd0, 32'd8};
+    "RECORD_TIMEOUT": if (field == "ROUNDS") {shift, width} = {32'd0, 32'd12};
     "STATUS":
     case (field)
       "ROUND": {shift, width} = {32'd0, 32'd16};
@@ -204,6 +205,8 @@ function automatic bit spec_constant(string name, output int unsigned value);
     "DEADLINE_MIN": value = 1;
     "DEADLINE_MAX": value = 60;
     "LINK_TIMEOUT_MIN": value = 8;
+    "RECORD_TIMEOUT_MIN": value = 1;
+    "RECORD_TIMEOUT_MAX": value = RecordTimeoutMax;
     "DISTANCE_MIN": value = 3;
     "DISTANCE_MAX": value = 15;
     "COUNTER_MAX": value = 65535;
@@ -528,10 +531,23 @@ task automatic header_field_writes(int inst);
       "DEADLINE",
       "DEADLINE",
       "LINK_TIMEOUT",
-      "LINK_TIMEOUT"
+      "LINK_TIMEOUT",
+      "RECORD_TIMEOUT",
+      "RECORD_TIMEOUT"
   };
-  fields = '{"SYNC_EN", "SESSION", "ROUND", "ROUND", "D", "D", "CYCLES", "CYCLES"};
-  values = '{32'h1, 32'hA5, 32'hFFFF, 32'h1234, 32'd60, 32'd37, 32'd255, 32'd8};
+  fields = '{
+      "SYNC_EN",
+      "SESSION",
+      "ROUND",
+      "ROUND",
+      "D",
+      "D",
+      "CYCLES",
+      "CYCLES",
+      "ROUNDS",
+      "ROUNDS"
+  };
+  values = '{32'h1, 32'hA5, 32'hFFFF, 32'h1234, 32'd60, 32'd37, 32'd255, 32'd8, 32'd4095, 32'd1};
   for (int cause = 0; cause < 7; cause++) begin
     string names[7] = '{
         "LATE_ROUND",

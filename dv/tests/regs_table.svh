@@ -26,16 +26,18 @@ localparam bit [11:0] RegAddrCntSyncErr = 12'h058;
 localparam bit [11:0] RegAddrCntPushRefused = 12'h05C;
 localparam bit [11:0] RegAddrCntMapConflict = 12'h060;
 localparam bit [11:0] RegAddrCntLinkErr = 12'h064;
+localparam bit [11:0] RegAddrCntRecordTimeout = 12'h068;
+localparam bit [11:0] RegAddrRecordTimeout = 12'h06C;
 localparam bit [11:0] RegAddrPatchRange = 12'h080;
 localparam bit [11:0] RegAddrPatchCfg = 12'h084;
 localparam bit [11:0] RegAddrOutcome = 12'h400;
 localparam bit [11:0] RegAddrMap = 12'h800;
 
-localparam int RegCounters = 10;
+localparam int RegCounters = 11;
 localparam int RegPatches = 8;
 localparam int RegIds = 256;
 localparam int RegMapWords = 128;
-localparam int RegCount = 16 + RegCounters + 2 * RegPatches + RegIds + RegMapWords;
+localparam int RegCount = 17 + RegCounters + 2 * RegPatches + RegIds + RegMapWords;
 
 localparam bit [31:0] RegIrqMask = 32'h7F;
 
@@ -56,7 +58,8 @@ typedef enum int {
   RangeDeadline,
   RangeLinkTimeout,
   RangePatchRange,
-  RangePatchCfg
+  RangePatchCfg,
+  RangeRecordTimeout
 } reg_range_e;
 
 typedef struct {
@@ -81,7 +84,8 @@ function automatic reg_info_t reg_info(int index);
       "CNT_SYNC_ERR",
       "CNT_PUSH_REFUSED",
       "CNT_MAP_CONFLICT",
-      "CNT_LINK_ERR"
+      "CNT_LINK_ERR",
+      "CNT_RECORD_TIMEOUT"
   };
   info.reset_value = 0;
   info.write_mask = 0;
@@ -178,8 +182,16 @@ function automatic reg_info_t reg_info(int index);
       info.write_mask = RegIrqMask;
       info.kind = RegKindPlain;
     end
+    16: begin
+      info.name = "RECORD_TIMEOUT";
+      info.addr = RegAddrRecordTimeout;
+      info.reset_value = 256;
+      info.write_mask = 32'h0000_0FFF;
+      info.kind = RegKindPlain;
+      info.range = RangeRecordTimeout;
+    end
     default: begin
-      int rest = index - 16;
+      int rest = index - 17;
       if (rest < RegCounters) begin
         info.name = counter_names[rest];
         info.addr = RegAddrCntMaskLate + 12'(4 * rest);
@@ -218,7 +230,7 @@ endfunction
 // Tell whether a word address is in the map
 function automatic bit reg_listed(bit [11:0] addr);
   bit [11:0] word = {addr[11:2], 2'b00};
-  if (word <= RegAddrCntLinkErr) return 1;
+  if (word <= RegAddrRecordTimeout) return 1;
   if (word >= RegAddrPatchRange && word < RegAddrPatchRange + 12'(8 * RegPatches)) return 1;
   if (word >= RegAddrOutcome && word < RegAddrMap) return 1;
   if (word >= RegAddrMap && word < RegAddrMap + 12'(4 * RegMapWords)) return 1;
@@ -232,6 +244,7 @@ function automatic bit reg_range_ok(reg_range_e range, bit [31:0] value);
     RangeLinkTimeout: return value[7:0] >= 8;
     RangePatchRange: return 32'(value[9:0]) + 32'(value[26:16]) <= 1024;
     RangePatchCfg: return value[3:0] >= 3;
+    RangeRecordTimeout: return value[11:0] >= 1;
     default: return 1;
   endcase
 endfunction
@@ -248,6 +261,7 @@ function automatic bit [31:0] reg_legal_value(reg_range_e range);
       value &= 32'h07FF_03FF;
     end
     RangePatchCfg: value = {23'b0, value[8], 4'b0, 4'($urandom_range(15, 3))};
+    RangeRecordTimeout: value = 32'($urandom_range(RecordTimeoutMax, 1));
     default: ;
   endcase
   return value;
