@@ -83,6 +83,24 @@ Features and tests
    * - Correction records, commit and session numbers
      - ``records_interleaved``, ``correction_after_split``,
        ``decoder_errors``, ``session_stale_record``
+   * - Record timeout: withheld records at ``RECORD_TIMEOUT`` 1, 37 and
+       the reset value, the commit by phase 32, and a record after it
+     - ``record_withheld_t1``, ``record_withheld_mid``,
+       ``record_withheld_reset``
+   * - Record timeout: final records in the phase-0 cycle of the timeout
+       and in phase 2, which either complete the operation or are dropped
+     - ``record_timeout_phase0``
+   * - Record timeout after a decoder stall of 40 rounds, with a measure on
+       every context whenever the queue has room: every operation commits
+       once, and a measure pushed during the stall commits
+     - ``record_stall``
+   * - ``RECORD_TIMEOUT`` range and strobes, ``CNT_RECORD_TIMEOUT`` count,
+       clear and saturation
+     - ``record_timeout_regs``, ``record_withheld_t1``,
+       ``record_timeout_saturation``
+   * - Not-decoded records, on the final record, on the others and on all,
+       and the unreliable flag of a conditional on such an operation
+     - ``not_decoded_final``, ``not_decoded_not_final``, ``not_decoded_all``
    * - Pauli frame and transform, byproducts adjusted across H and S
      - ``rotate_frame``, ``pauli_conds``, ``frame_s_gate``,
        ``pauli_after_gate``, ``commit_at_rotation``

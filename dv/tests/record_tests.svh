@@ -1,0 +1,565 @@
+// Record timeout and not-decoded record tests
+
+// Configure both blocks with the standard layout at a given deadline
+task automatic prepare_records(input int deadline, input int record_timeout = RecordTimeoutReset);
+  for (int side = 0; side < NumBlocks; side++) begin
+    configure(side, 200 + 1000 * side, deadline, 8'h3C + side);
+    standard_layout(side);
+    set_pressure(side, 0);
+    if (record_timeout != RecordTimeoutReset)
+      write_reg(side, RegRecordTimeout, 32'(record_timeout));
+  end
+endtask
+
+task automatic withhold_records(input int side, input int id, input int which = RecordsAll);
+  if (side == 0) dec_a.withhold(id, 1'b1, which);
+  else dec_b.withhold(id, 1'b1, which);
+endtask
+
+task automatic mark_not_decoded(input int side, input int id, input int which = RecordsAll);
+  if (side == 0) dec_a.mark_not_decoded(id, 1'b1, which);
+  else dec_b.mark_not_decoded(id, 1'b1, which);
+endtask
+
+task automatic release_records_of(input int side, input int id);
+  if (side == 0) dec_a.withhold(id, 1'b0);
+  else dec_b.withhold(id, 1'b0);
+endtask
+
+function automatic int records_withheld(int side);
+  return side == 0 ? dec_a.records_withheld.size() : dec_b.records_withheld.size();
+endfunction
+
+// Wait for the cycle of a round index and phase, at its falling edge
+task automatic wait_cycle_at(input int side, input longint index, input int phase);
+  while (cycle < index_cycle(side, index, phase)) @(negedge clk);
+endtask
+
+// Last active round index of an operation, once it has been granted
+task automatic wait_granted(input int side, input int id, output longint last_active);
+  while (!model[side].ops.exists(id)) @(posedge clk);
+  last_active = model[side].ops[id].last_active;
+endtask
+
+task automatic expect_counter(input int side, input logic [11:0] addr, input int expected,
+                              input string name);
+  logic [31:0] data;
+  read_reg(side, addr, data);
+  $display("%s: block %0d %s reads %0d", test_name, side, name, data);
+  if (data != 32'(expected))
+    fail($sformatf("block %0d: %s reads %0d, expected %0d", side, name, data, expected));
+endtask
+
+task automatic expect_outcome(input int side, input int id, input logic [3:0] expected,
+                              input logic [3:0] care, input string when);
+  logic [31:0] data;
+  read_reg(side, RegOutcome + 12'(4 * id), data);
+  if (((data[3:0] ^ expected) & care) != 0)
+    fail($sformatf(
+         "block %0d: OUTCOME[%0d] reads %01h %s, expected %01h in bits %04b",
+         side,
+         id,
+         data[3:0],
+         when,
+         expected,
+         care
+         ));
+endtask
+
+// Read OUTCOME of a withheld ID just before its timeout and after the
+// latest commit that the timeout allows
+task automatic check_timeout_edges(input int side, input int id, input longint due);
+  wait_cycle_at(side, due - 1, 58);
+  expect_outcome(side, id, 4'b0001, 4'b0011, "before phase 0 of its timeout round");
+  wait_cycle_at(side, due, 34);
+  expect_outcome(side, id, 4'b1010, 4'b1011, "at phase 34 of its timeout round");
+  $display("%s: block %0d ID %0d timed out in round %0d", test_name, side, id,
+           model[side].round_number(due));
+endtask
+
+//--------------------------------------------------------------------------
+// Withheld records
+//--------------------------------------------------------------------------
+
+// ID 1 (measure) gets no record and ID 3 (merge) no final record. Both
+// commit unreliable at their timeout, ID 3 with the flips of the records
+// that came. A final record for ID 1 after its commit is dropped. The other
+// IDs send one record each, so that at RECORD_TIMEOUT 1 their final records
+// come before phase 56 and none of them times out.
+task automatic withheld_side(input int side, input int record_timeout);
+  longint last_1, last_3, due_1, due_3;
+  logic [31:0] data;
+  intents[side][1].expect_unreliable = 1'b1;
+  intents[side][3].expect_unreliable = 1'b1;
+  withhold_records(side, 1);
+  withhold_records(side, 3, RecordsFinal);
+  read_reg(side, RegRecordTimeout, data);
+  if (data != 32'(record_timeout))
+    fail($sformatf("block %0d: RECORD_TIMEOUT reads %0d, expected %0d", side, data, record_timeout
+         ));
+  wait_granted(side, 1, last_1);
+  wait_granted(side, 3, last_3);
+  due_1 = last_1 + 1 + record_timeout;
+  due_3 = last_3 + 1 + record_timeout;
+  $display("%s: block %0d ID 1 due to time out in round %0d, ID 3 in round %0d", test_name, side,
+           model[side].round_number(due_1), model[side].round_number(due_3));
+  if (due_1 <= due_3) begin
+    check_timeout_edges(side, 1, due_1);
+    if (due_3 > due_1) check_timeout_edges(side, 3, due_3);
+    else expect_outcome(side, 3, 4'b1010, 4'b1011, "at phase 34 of its timeout round");
+  end else begin
+    check_timeout_edges(side, 3, due_3);
+    check_timeout_edges(side, 1, due_1);
+  end
+
+  // A final record after the commit has no entry
+  release_records_of(side, 1);
+  wait_phase_window(side, 40, 44);
+  queue_record(side, correction(1, 1'b1, 1'b0, 1'b0, 1'b0, session_of[side]));
+  settle(side, 40);
+  if (records_withheld(side) == 0) fail($sformatf("block %0d: no record was withheld", side));
+  expect_counter(side, RegCntRecordTimeout, 2, "CNT_RECORD_TIMEOUT");
+  expect_counter(side, RegCntDecoderErr, 1, "CNT_DECODER_ERR");
+  read_reg(side, RegIrqStatus, data);
+  if (!data[IrqDecoder]) fail($sformatf("block %0d: the decoder cause was not raised", side));
+
+  // Any write clears the counter
+  write_reg(side, RegCntRecordTimeout, 32'hFFFF_FFFF);
+  expect_counter(side, RegCntRecordTimeout, 0, "CNT_RECORD_TIMEOUT after a write");
+endtask
+
+task automatic test_withheld(input int record_timeout);
+  prepare_records(20, record_timeout);
+  max_cycles = 200_000 + longint'(record_timeout) * 2 * RoundCycles;
+  for (int side = 0; side < NumBlocks; side++) begin
+    push(side, instr_measure(2, side, 1, 1, 2, PauliX));
+    push(side, instr_measure(4, 1 - side, 2, 2, 4, PauliZ));
+    push(side, instr_merge(OpMergeZz, 0, 1, 0, 3, 0, PauliX));
+    push(side, instr_split(0, 1, 0, 4, 1, PauliZ));
+    push(side, instr_measure(6, 0, 3, 5, 6, PauliY));
+    intend_random(side, 1, 1);
+    intend(side, 2, 1'(draw(side, 2)), draw(side, 3), 1'(draw(side, 2)), 1'(draw(side, 2)), 1, 1);
+    intend(side, 3, 1'(draw(side, 2)), 1 + draw(side, 2), 1'b1, 1'b0, 3, merge_rounds(side, 0, 1));
+    intend(side, 4, 1'(draw(side, 2)), draw(side, 3), 1'(draw(side, 2)), 1'(draw(side, 2)), 1, 1);
+    intend(side, 5, 1'(draw(side, 2)), draw(side, 3), 1'(draw(side, 2)), 1'(draw(side, 2)), 1, 1);
+  end
+  run_blocks();
+  fork
+    withheld_side(0, record_timeout);
+    withheld_side(1, record_timeout);
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// A final record in the phase-0 cycle of the timeout
+//--------------------------------------------------------------------------
+
+// The final record of ID 1 comes in the phase-0 cycle of its timeout round
+// and that of ID 2 in phase 2, both with no flips. Either the record
+// completes the operation as usual or it is dropped, and the operation
+// commits once either way.
+task automatic phase0_record_side(input int side);
+  longint last_1, last_2, due;
+  logic [31:0] outcome_1, outcome_2, dropped, timeouts;
+  int reliable;
+  withhold_records(side, 1);
+  withhold_records(side, 2);
+  intents[side][1].unreliable_free = 1'b1;
+  intents[side][2].unreliable_free = 1'b1;
+  wait_granted(side, 1, last_1);
+  wait_granted(side, 2, last_2);
+  if (last_1 != last_2)
+    fail($sformatf("block %0d: the two measures were not granted at one phase 0", side));
+  due = last_1 + 1 + 3;
+  while (records_withheld(side) < 2) @(posedge clk);
+  release_records_of(side, 1);
+  release_records_of(side, 2);
+  wait_records_idle(side);
+
+  // Present the record at the falling edge of phase 0, so it is taken at
+  // the edge that ends phase 0
+  wait_cycle_at(side, due - 1, 63);
+  @(posedge clk);
+  queue_record(side, correction(1, 1'b1, 1'b0, 1'b0, 1'b0, session_of[side]));
+  wait_cycle_at(side, due, 1);
+  @(posedge clk);
+  queue_record(side, correction(2, 1'b1, 1'b0, 1'b0, 1'b0, session_of[side]));
+  wait_records_idle(side);
+  check_record_cycle(side, 1, index_cycle(side, due, 0));
+  check_record_cycle(side, 2, index_cycle(side, due, 2));
+
+  settle(side, 20);
+  read_reg(side, RegOutcome + 12'(4 * 1), outcome_1);
+  read_reg(side, RegOutcome + 12'(4 * 2), outcome_2);
+  read_reg(side, RegCntDecoderErr, dropped);
+  read_reg(side, RegCntRecordTimeout, timeouts);
+  reliable = int'(!outcome_1[3]) + int'(!outcome_2[3]);
+  $display(
+      "%s: block %0d OUTCOME[1] %01h, OUTCOME[2] %01h, CNT_DECODER_ERR %0d, CNT_RECORD_TIMEOUT %0d",
+      test_name, side, outcome_1[3:0], outcome_2[3:0], dropped, timeouts);
+  if (outcome_1[1:0] != 2'b10 || outcome_2[1:0] != 2'b10)
+    fail($sformatf("block %0d: an ID of the timeout did not commit", side));
+  if (int'(dropped) != 2 - reliable)
+    fail($sformatf(
+         "block %0d: %0d of the two IDs committed reliable, so %0d records were dropped, but CNT_DECODER_ERR reads %0d",
+         side,
+         reliable,
+         2 - reliable,
+         dropped
+         ));
+  if (int'(timeouts) < 2 - reliable || int'(timeouts) > 2)
+    fail($sformatf(
+         "block %0d: CNT_RECORD_TIMEOUT reads %0d with %0d IDs committed by the timeout",
+         side,
+         timeouts,
+         2 - reliable
+         ));
+endtask
+
+task automatic wait_records_idle(input int side);
+  while (pending_records[side].size() > 0 || records_outgoing(side) > 0) @(posedge clk);
+endtask
+
+// The last record sent for an ID must have been taken in the given cycle
+task automatic check_record_cycle(input int side, input int id, input longint expected);
+  for (int i = record_count(side) - 1; i >= 0; i--)
+    if (int'(record_sent(side, i) [7:0]) == id) begin
+      if (record_cycle(side, i) != expected)
+        fail($sformatf(
+             "block %0d: the record of ID %0d was taken in cycle %0d, the test needs cycle %0d",
+             side,
+             id,
+             record_cycle(
+                 side, i
+             ),
+             expected
+             ));
+      return;
+    end
+  fail($sformatf("block %0d: no record of ID %0d was taken", side, id));
+endtask
+
+task automatic test_phase0_record();
+  prepare_records(20, 3);
+  for (int side = 0; side < NumBlocks; side++) begin
+    push(side, instr_measure(2, 0, 1, 1, 2, PauliX));
+    push(side, instr_measure(4, 1, 2, 2, 4, PauliZ));
+    intend(side, 1, 1'(draw(side, 2)), 0, 1'b0, 1'b0, 1, 1);
+    intend(side, 2, 1'(draw(side, 2)), 0, 1'b0, 1'b0, 1, 1);
+  end
+  run_blocks();
+  fork
+    phase0_record_side(0);
+    phase0_record_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// Records with the not-decoded bit
+//--------------------------------------------------------------------------
+
+// Every ID commits with the raw parity XOR its flips, which the stimulus
+// built to give the intended outcome. The marked IDs are unreliable, and so
+// is the beat of a conditional on one of them.
+task automatic not_decoded_side(input int side);
+  logic [31:0] data;
+  settle(side, 40);
+  for (int id = 1; id <= 3; id++) begin
+    read_reg(side, RegOutcome + 12'(4 * id), data);
+    $display("%s: block %0d OUTCOME[%0d] reads %01h", test_name, side, id, data[3:0]);
+    if (data[3:0] != {id != 3, intents[side][id].outcome, 2'b10})
+      fail($sformatf(
+           "block %0d: OUTCOME[%0d] reads %01h, expected committed, outcome %0d, unreliable %0d",
+           side,
+           id,
+           data[3:0],
+           intents[side][id].outcome,
+           id != 3
+           ));
+  end
+  expect_issues(side, 40 + side, 1);
+  for (int i = 0; i < issue_count(side); i++)
+    if (int'(issue_beat(side, i) [15:8]) == 40 + side && !issue_beat(side, i) [16])
+      fail($sformatf("block %0d: the issue on not-decoded ID 1 is not unreliable", side));
+  expect_counter(side, RegCntDecoderErr, 0, "CNT_DECODER_ERR");
+  expect_counter(side, RegCntRecordTimeout, 0, "CNT_RECORD_TIMEOUT");
+endtask
+
+// ID 1 and ID 2 carry the bit in the chosen records, ID 3 in none
+task automatic test_not_decoded(input int which);
+  prepare_records(20);
+  for (int side = 0; side < NumBlocks; side++) begin
+    push(side, instr_measure(2, 0, 1, 1, 2, PauliX));
+    push(side, instr_merge(OpMergeXx, 0, 1, 0, 2, 1, PauliZ));
+    push(side, instr_split(0, 1, 0, 3, 0, PauliX));
+    push(side, instr_cond_gate(6, 1, 0, CondIf1, 3, 40 + side));
+    intend(side, 1, 1'b1, 1 + draw(side, 2), 1'b1, 1'b0, 3, 1);
+    intend(side, 2, 1'(draw(side, 2)), 1 + draw(side, 2), 1'b0, 1'b1, 3, merge_rounds(side, 0, 1));
+    intend(side, 3, 1'(draw(side, 2)), draw(side, 3), 1'b1, 1'b1, 2, 1);
+    intents[side][1].expect_unreliable = 1'b1;
+    intents[side][2].expect_unreliable = 1'b1;
+    mark_not_decoded(side, 1, which);
+    mark_not_decoded(side, 2, which);
+  end
+  run_blocks();
+  fork
+    not_decoded_side(0);
+    not_decoded_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// A decoder stall longer than the queue of closed rounds
+//--------------------------------------------------------------------------
+
+int stall_ops[NumBlocks];
+int stall_next_id[NumBlocks];
+bit stall_pushing[NumBlocks];
+
+// Pick an ID that has not been in flight for a round, and push a measure
+// on a context with it. The queue is kept below 48 so that the late measure
+// always finds room.
+task automatic stall_push_one(input int side, input int ctx, input int id);
+  int patch;
+  patch = 2 * ctx + stall_ops[side] % 2;
+  push(side, instr_measure(patch, stall_ops[side] % 2, ctx, id, patch, 2'(draw(side, 4))));
+  intend_random(side, id, 1);
+  intents[side][id].unreliable_free = 1'b1;
+  stall_ops[side]++;
+endtask
+
+function automatic int stall_free_id(int side);
+  for (int tries = 0; tries < NumIds; tries++) begin
+    int id;
+    id = stall_next_id[side];
+    stall_next_id[side] = stall_next_id[side] % 255 + 1;
+    if (!model[side].otab_in_flight[id] && model[side].commit_cycle_of[id] < cycle - RoundCycles
+        && !model[side].ops.exists(
+            id
+        ))
+      return id;
+  end
+  return -1;
+endfunction
+
+task automatic stall_pusher(input int side);
+  while (stall_pushing[side]) begin
+    for (int ctx = 0; ctx < NumContexts && stall_pushing[side]; ctx++) begin
+      int id;
+      while (stall_pushing[side] && model[side].queued_instructions() >= 48) @(posedge clk);
+      if (!stall_pushing[side]) break;
+      id = stall_free_id(side);
+      if (id < 0) begin
+        wait_cycles(RoundCycles);
+        continue;
+      end
+      stall_push_one(side, ctx, id);
+    end
+  end
+endtask
+
+// Drain the log at quiet points so that it never overflows
+task automatic stall_drain(input int side);
+  while (stall_pushing[side]) begin
+    check_state(side);
+    wait_cycles(3 * RoundCycles);
+  end
+endtask
+
+task automatic stall_side(input int side);
+  longint stall_index, late_index;
+  logic [31:0] data;
+  model[side].allow_lost = 1'b1;
+  stall_next_id[side] = 1;
+  stall_pushing[side] = 1'b1;
+  fork
+    stall_pusher(side);
+    stall_drain(side);
+  join_none
+
+  // Hold ev_tready low for 40 rounds from phase 30
+  wait_round(side, 10);
+  wait_phase_window(side, 30, 30);
+  stall_index = model[side].round_index_of(cycle);
+  $display("%s: block %0d stalls the event stream in round %0d", test_name, side,
+           model[side].round_number(stall_index));
+  if (side == 0) dec_a.stall_events(1'b1);
+  else dec_b.stall_events(1'b1);
+
+  // Push the late measure, ID 0 on context 0, 30 rounds into the stall
+  wait_round(side, stall_index + 30);
+  wait_phase_window(side, 10, 40);
+  late_index = model[side].round_index_of(cycle);
+  push(side, instr_measure(0, 0, 0, 0, 0, PauliX));
+  intend_random(side, 0, 1);
+  intents[side][0].unreliable_free = 1'b1;
+  stall_ops[side]++;
+  $display("%s: block %0d pushed the late measure (ID 0) in round %0d", test_name, side,
+           model[side].round_number(late_index));
+  wait_cycle_at(side, stall_index + 40, 30);
+  if (side == 0) dec_a.stall_events(1'b0);
+  else dec_b.stall_events(1'b0);
+
+  // Keep pushing until the late measure has committed and 20 rounds more
+  while (!(model[side].otab_committed[0] && !model[side].otab_in_flight[0])) begin
+    if (model[side].round_index_of(cycle) > stall_index + 40 + 2 * RecordTimeoutReset) begin
+      fail($sformatf("block %0d: the late measure has not committed", side));
+      break;
+    end
+    wait_cycles(RoundCycles);
+  end
+  $display("%s: block %0d committed the late measure in round %0d", test_name, side,
+           model[side].round_number(model[side].round_index_of(model[side].commit_cycle_of[0])));
+  wait_cycles(20 * RoundCycles);
+  stall_pushing[side] = 1'b0;
+  wait_cycles(2 * RoundCycles);
+  settle(side, 2 * RecordTimeoutReset);
+
+  // Every measure reached the log once
+  $display("%s: block %0d pushed %0d measures, %0d log entries, %0d timeouts in the model",
+           test_name, side, stall_ops[side], log_entries[side], model[side].total_timeouts);
+  if (log_entries[side] != stall_ops[side])
+    fail($sformatf(
+         "block %0d: %0d log entries for %0d measures", side, log_entries[side], stall_ops[side]));
+  if (model[side].total_timeouts == 0)
+    fail($sformatf("block %0d: the stall lost no record, so the test shows nothing", side));
+  read_reg(side, RegCntRecordTimeout, data);
+  if (int'(data) != model[side].total_timeouts)
+    fail($sformatf(
+         "block %0d: CNT_RECORD_TIMEOUT reads %0d, the model has %0d timeouts",
+         side,
+         data,
+         model[side].total_timeouts
+         ));
+endtask
+
+task automatic test_record_stall();
+  prepare_records(20);
+  max_cycles = 100_000;
+  run_blocks();
+  fork
+    stall_side(0);
+    stall_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// RECORD_TIMEOUT and CNT_RECORD_TIMEOUT
+//--------------------------------------------------------------------------
+
+task automatic record_timeout_write(input logic [31:0] data, input logic [3:0] strobes,
+                                    input bit expect_error, input logic [31:0] expected,
+                                    input string what);
+  logic err;
+  logic [31:0] value;
+  apb_a.write(RegRecordTimeout, data, strobes, err);
+  if (err !== expect_error)
+    fail($sformatf(
+         "RECORD_TIMEOUT write of %08h with strobes %04b (%s) gave pslverr %b",
+         data,
+         strobes,
+         what,
+         err
+         ));
+  read_reg(0, RegRecordTimeout, value);
+  if (value !== expected)
+    fail($sformatf("RECORD_TIMEOUT reads %08h after %s, expected %08h", value, what, expected));
+endtask
+
+task automatic test_record_timeout_regs();
+  logic [31:0] data;
+  $display("%s: reset value, range and strobes of RECORD_TIMEOUT", test_name);
+  read_reg(0, RegRecordTimeout, data);
+  if (data != RecordTimeoutReset)
+    fail($sformatf("RECORD_TIMEOUT resets to %0d, expected %0d", data, RecordTimeoutReset));
+  expect_counter(0, RegCntRecordTimeout, 0, "CNT_RECORD_TIMEOUT");
+  record_timeout_write(32'd0, 4'hF, 1'b1, 32'd256, "0");
+  record_timeout_write(32'd1, 4'hF, 1'b0, 32'd1, "1");
+  record_timeout_write(32'd4095, 4'hF, 1'b0, 32'd4095, "4,095");
+  record_timeout_write(32'd4096, 4'hF, 1'b1, 32'd4095, "4,096, which leaves bits 11:0 at 0");
+  record_timeout_write(32'hFFFF_F001, 4'hF, 1'b0, 32'd1, "1 with reserved bits set");
+  record_timeout_write(32'd2048, 4'hF, 1'b0, 32'd2048, "2,048");
+  for (int value = 1; value <= 4095; value = value * 3 + 1)
+    record_timeout_write(32'(value), 4'hF, 1'b0, 32'(value), $sformatf("%0d", value));
+  record_timeout_write(32'h0000_0100, 4'hF, 1'b0, 32'h100, "256");
+  record_timeout_write(32'h0000_0000, 4'b0001, 1'b0, 32'h100, "0 in byte 0 alone");
+  record_timeout_write(32'h0000_0000, 4'b0010, 1'b1, 32'h100, "0 in byte 1 alone, giving 0");
+  record_timeout_write(32'h0000_0A05, 4'b0010, 1'b0, 32'hA00, "0x0A in byte 1 alone");
+  record_timeout_write(32'h0000_0033, 4'b0001, 1'b0, 32'hA33, "0x33 in byte 0 alone");
+  record_timeout_write(32'hFFFF_0000, 4'b1100, 1'b0, 32'hA33, "bytes 2 and 3 alone");
+  record_timeout_write(32'h0000_0000, 4'b0000, 1'b0, 32'hA33, "no strobe");
+  record_timeout_write(32'h0000_0100, 4'b0011, 1'b0, 32'h100, "256 in bytes 0 and 1");
+  record_timeout_write(32'h0000_0000, 4'b0011, 1'b1, 32'h100, "0 in bytes 0 and 1");
+  for (int side = 0; side < NumBlocks; side++)
+    expect_counter(side, RegCntRecordTimeout, 0, "CNT_RECORD_TIMEOUT");
+endtask
+
+// 65,540 measures with no record at RECORD_TIMEOUT 1 saturate the counter,
+// which counts again after a clear
+int saturation_ops;
+
+task automatic saturation_pusher(input int side, input int count);
+  int id;
+  id = 0;
+  for (int n = 0; n < count; n++) begin
+    int ctx;
+    int patch;
+    ctx   = n % NumContexts;
+    patch = 2 * ctx + (n / NumContexts) % 2;
+    while (model[side].queued_instructions() >= 24 || model[side].otab_in_flight[id]
+           || model[side].ops.exists(
+        id
+    ) || model[side].commit_cycle_of[id] >= cycle - RoundCycles)
+    @(posedge clk);
+    push(side, instr_measure(patch, 0, ctx, id, patch, PauliI));
+    saturation_ops++;
+    if (saturation_ops % 8192 == 0)
+      $display(
+          "%s: %0d measures pushed in round %0d",
+          test_name,
+          saturation_ops,
+          model[side].round_number(
+              model[side].round_index_of(cycle)
+          )
+      );
+    id = (id + 1) % NumIds;
+  end
+endtask
+
+task automatic test_record_timeout_saturation();
+  logic [31:0] data;
+  int count;
+  if (!$value$plusargs("timeouts=%d", count)) count = 65_540;
+  max_cycles = 4_000_000;
+
+  // Hold block b in reset, which the test does not need, to save time
+  reset_b(4);
+  rst_n_b = 1'b0;
+  configure(0, 200, 20, 8'h3C);
+  standard_layout(0);
+  write_reg(0, RegRecordTimeout, 32'd1);
+  write_reg(0, RegCtrl, {16'h0, 8'h3C, 8'h01});
+  while (!model[0].started || cycle < model[0].phase0_cycle) @(posedge clk);
+  saturation_pusher(0, count);
+  while (model[0].operations_open() > 0) @(posedge clk);
+  wait_phase_window(0, 40, 44);
+  expect_counter(0, RegCntRecordTimeout, 65535, "CNT_RECORD_TIMEOUT");
+  write_reg(0, RegCntRecordTimeout, 32'h0);
+  expect_counter(0, RegCntRecordTimeout, 0, "CNT_RECORD_TIMEOUT after a write");
+  saturation_pusher(0, 3);
+  while (model[0].operations_open() > 0) @(posedge clk);
+  wait_phase_window(0, 40, 44);
+  expect_counter(0, RegCntRecordTimeout, 3, "CNT_RECORD_TIMEOUT after three more");
+  drain_log(0);
+endtask
+
+`LSC_TEST("record_withheld_t1", test_withheld(1);)
+`LSC_TEST("record_withheld_reset", test_withheld(RecordTimeoutReset);)
+`LSC_TEST("record_withheld_mid", test_withheld(37);)
+`LSC_TEST("record_timeout_phase0", test_phase0_record();)
+`LSC_TEST("not_decoded_final", test_not_decoded(RecordsFinal);)
+`LSC_TEST("not_decoded_not_final", test_not_decoded(RecordsNotFinal);)
+`LSC_TEST("not_decoded_all", test_not_decoded(RecordsAll);)
+`LSC_TEST("record_stall", test_record_stall();)
+`LSC_TEST("record_timeout_regs", test_record_timeout_regs();)
+`LSC_TEST("record_timeout_saturation", test_record_timeout_saturation();)
