@@ -90,6 +90,9 @@ Features and tests
    * - Record timeout: final records in the phase-0 cycle of the timeout
        and in phase 2, which either complete the operation or are dropped
      - ``record_timeout_phase0``
+   * - Record timeout of eight operations in the round in which a HELLO
+       cancels a GO, so that the retire waits beside the timeouts
+     - ``record_timeout_beside_retire``
    * - Record timeout after a decoder stall of 40 rounds, with a measure on
        every context whenever the queue has room: every operation commits
        once, and a measure pushed during the stall commits

@@ -444,6 +444,93 @@ task automatic test_record_stall();
 endtask
 
 //--------------------------------------------------------------------------
+// A timeout while a retire waits
+//--------------------------------------------------------------------------
+
+// dut_a holds eight measures that never get a record and owns a merge with
+// dut_b. RECORD_TIMEOUT is set in the READY round so that all eight time out
+// at phase 0 of the GO round, and dut_b resets so that its HELLO cancels the
+// GO in phase 10 of that round, while the timeouts commit. The retire must
+// still commit within RetireWaitMax cycles of waiting, and every held
+// measure by phase 32.
+task automatic timeout_beside_retire_test();
+  int held_patches [$] = '{1, 2, 3, 4, 7};
+  int held_contexts[$] = '{1, 2, 3};
+  int first_id, timeout;
+  longint pushed, ready, ready_index, go_index, hello, merge_commit, last;
+  logic [31:0] data;
+  bit done;
+  first_id = 40;
+  link_start();
+
+  // Eight closed measures that never get a record
+  link_note("holding eight measures on dut_a");
+  hold_entries(0, first_id, 8, held_patches, held_contexts);
+  for (int id = first_id; id < first_id + 8; id++) intents[0][id].expect_unreliable = 1'b1;
+  wait_measures(0, held_patches, LinkStartRound, 8, done);
+  if (!done) return;
+  wait_cycles(2 * RoundCycles);
+
+  // The merge alone, and a conditional on its ID
+  pushed = cycle;
+  push_pair(0, 0, 0, 0, 0, 0, 1, 201, 1'b0);
+  push(0, instr_cond_gate(5, 1, 0, CondIf0, 3, 8'hA1));
+  wait_wire(1, KindReady, 0, pushed, 4, "READY of dut_b", ready);
+  if (ready < 0) return;
+  ready_index = model[0].round_index_of(ready);
+  go_index = ready_index + 1;
+
+  // Time the held measures out at phase 0 of the GO round
+  last = 0;
+  for (int id = first_id; id < first_id + 8; id++)
+    if (!model[0].ops.exists(id)) fail($sformatf("held ID %0d has no commit entry", id));
+    else if (model[0].ops[id].last_active > last) last = model[0].ops[id].last_active;
+  timeout = int'(go_index - 1 - last);
+  wait_phase_window(0, 1, 60);
+  if (model[0].round_index_of(cycle) != ready_index || timeout < 1) begin
+    fail($sformatf("RECORD_TIMEOUT %0d cannot be set in the READY round", timeout));
+    return;
+  end
+  write_reg(0, RegRecordTimeout, 32'(timeout));
+  link_note($sformatf(
+            "RECORD_TIMEOUT %0d, the held measures time out in round %0d",
+            timeout,
+            model[0].round_number(
+                go_index
+            )
+            ));
+
+  // HELLO decoded by dut_a in phase 10 of the GO round
+  hello = index_cycle(0, go_index, 10);
+  reset_window(1, index_cycle(0, go_index, 2), hello - 2);
+  if (wire_count(0, KindGo, 0, index_cycle(0, go_index, 0), hello) == 0)
+    fail("dut_a sent no GO in the round after the READY");
+  wait_cycle_at(0, go_index, 34);
+  for (int id = first_id; id < first_id + 8; id++)
+    expect_outcome(0, id, 4'b1010, 4'b1011, "at phase 34 of the timeout round");
+  expect_retired(0, 1, 4, "merge whose GO the HELLO cancelled");
+  wait_cycles(8);
+  merge_commit = commit_before_issue(0, 8'hA1);
+  link_note(
+      $sformatf(
+      "HELLO decoded in cycle %0d, merge retired at the edge ending cycle %0d", hello, merge_commit
+      ));
+  if (merge_commit < 0) fail("the conditional on the retired ID did not issue");
+  else if (merge_commit > hello + 2 + RetireWaitMax)
+    fail($sformatf(
+         "the merge retired %0d edges after the HELLO, over %0d",
+         merge_commit - hello,
+         2 + RetireWaitMax
+         ));
+  expect_counter(0, RegCntRecordTimeout, 8, "CNT_RECORD_TIMEOUT");
+  expect_counter(0, RegCntDecoderErr, 0, "CNT_DECODER_ERR");
+  expect_link_errors(0, 1, 1, "after the cancel");
+  clear_link_cause(0);
+  link_restart(1, 48, 16);
+  link_wrap_up();
+endtask
+
+//--------------------------------------------------------------------------
 // RECORD_TIMEOUT and CNT_RECORD_TIMEOUT
 //--------------------------------------------------------------------------
 
@@ -561,5 +648,6 @@ endtask
 `LSC_TEST("not_decoded_not_final", test_not_decoded(RecordsNotFinal);)
 `LSC_TEST("not_decoded_all", test_not_decoded(RecordsAll);)
 `LSC_TEST("record_stall", test_record_stall();)
+`LSC_TEST("record_timeout_beside_retire", timeout_beside_retire_test();)
 `LSC_TEST("record_timeout_regs", test_record_timeout_regs();)
 `LSC_TEST("record_timeout_saturation", test_record_timeout_saturation();)
