@@ -90,12 +90,13 @@ module lsc_dec_bfm
     else if (not_decoded_ids.exists(id)) not_decoded_ids.delete(id);
   endtask
 
-  function automatic bit record_chosen(int chosen[int], logic [31:0] record);
-    int id;
+  function automatic bit record_chosen(bit withheld, logic [31:0] record);
+    int id, which;
     id = int'(record[7:0]);
-    if (!chosen.exists(id)) return 1'b0;
-    if (chosen[id] == RecordsFinal) return record[8];
-    if (chosen[id] == RecordsNotFinal) return !record[8];
+    if (withheld ? !withheld_ids.exists(id) : !not_decoded_ids.exists(id)) return 1'b0;
+    which = withheld ? withheld_ids[id] : not_decoded_ids[id];
+    if (which == RecordsFinal) return record[8];
+    if (which == RecordsNotFinal) return !record[8];
     return 1'b1;
   endfunction
 
@@ -104,12 +105,12 @@ module lsc_dec_bfm
     ev_tready = !events_stalled && !rng_percent(rng, event_backpressure);
     if (!presented) begin
       // Drop withheld records before they are presented
-      while (outgoing.size() > 0 && record_chosen(
-          withheld_ids, outgoing[0]
-      ))
-      records_withheld.push_back(outgoing.pop_front());
+      while (outgoing.size() > 0) begin
+        if (!record_chosen(1'b1, outgoing[0])) break;
+        records_withheld.push_back(outgoing.pop_front());
+      end
       if (outgoing.size() > 0 && !rng_percent(rng, record_gap)) begin
-        if (record_chosen(not_decoded_ids, outgoing[0])) outgoing[0][12] = 1'b1;
+        if (record_chosen(1'b0, outgoing[0])) outgoing[0][12] = 1'b1;
         cor_tvalid = 1'b1;
         cor_tdata  = outgoing[0];
         presented  = 1'b1;
