@@ -533,6 +533,7 @@ module tb;
   `include "coverage_tests.svh"
   `include "retire_tests.svh"
   `include "repair_tests.svh"
+  `include "record_tests.svh"
 
   initial begin
 `ifdef VERILATOR
