@@ -71,7 +71,7 @@ module lsc_sched_mask
   logic       [           1:0] buf_level;
   mask_beat_t                  header;
 
-  assign mask_tvalid = buf_valid[0];
+  assign mask_tvalid = buf_valid[0] && rst_n;
   assign mask_tdata  = buf_beat[0];
   assign frame_busy  = frame_active;
 

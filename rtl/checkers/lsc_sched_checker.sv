@@ -78,8 +78,11 @@ module lsc_sched_checker
     end
   end
 
-  // Mask stream quiet after a reset edge and in the cycle after reset
+  // Mask stream quiet while in reset and in the cycle that leaves it
   a_mask_reset :
+  assert property (@(posedge clk) !rst_n |-> !mask_tvalid);
+
+  a_mask_reset_exit :
   assert property (@(posedge clk) !rst_n |=> !mask_tvalid);
 
   // Mask stream handshake
@@ -277,20 +280,8 @@ module lsc_sched_checker
     a_fifo_pop :
     assert property (@(posedge clk) disable iff (!rst_n) pop[p] |-> head_valid[p]);
 
-    // Heads change only when popped and are empty after a reset, and the
-    // push counters give merges of one link tag distinct stamps, as the grant
-    // proof assumes. The held-head check runs in the simulator only, because
-    // it fails in most runs of the second simulator on heads that the first
-    // sees held, and the cause is not yet known (see the known issues).
-`ifndef VERILATOR
-    head_t head_here;
-    assign head_here = head[p];
-    a_head_held :
-    assert property (@(posedge clk) disable iff (!rst_n) head_valid[p] && !pop[p] |=> $stable(
-        head_here
-    ));
-`endif
-
+    // Heads are empty after a reset, and the push counters give merges of
+    // one link tag distinct stamps, as the grant proof assumes
     a_head_reset :
     assert property (@(posedge clk) !rst_n |=> !head_valid[p]);
 
@@ -317,6 +308,19 @@ module lsc_sched_checker
     a_fifo_first :
     assert property (@(posedge clk) disable iff (!rst_n)
         unfetched[p] != '0 |-> fetch_first[p] == fifo_mem[p][fetch_ptr[p]]);
+
+    // Heads change only when popped, as the grant proof assumes. This check
+    // runs in the simulator only, because it fails in most runs of the second
+    // simulator on heads that the first sees held, and the cause is not yet
+    // known (see the known issues).
+`ifndef VERILATOR
+    head_t head_here;
+    assign head_here = head[p];
+    a_head_held :
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[p] && !pop[p] |=> $stable(
+        head_here
+    ));
+`endif
   end
 
   // Mask buffer takes one beat per cycle and never overflows
