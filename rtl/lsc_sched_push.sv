@@ -60,7 +60,7 @@ module lsc_sched_push
     entry.op_id = push_instr[InstrOpIdLsb+:OpIdW];
     entry.target = push_instr[InstrTargetLsb+:PatchW];
     entry.pauli = push_instr[InstrPauliLsb+:2];
-    entry.role = role_e'(push_instr[InstrRoleLsb+:2]);
+    entry.role = RoleLocal;
     entry.link_west = push_instr[InstrLinkWestBit];
     entry.tag = push_instr[InstrLinkTagLsb+:LinkTagW];
     entry.basis_x = push_instr[InstrBasisXBit];
@@ -72,6 +72,11 @@ module lsc_sched_push
     is_measure = entry.opcode == OpMeasure;
     is_cond = entry.opcode == OpCond;
     two = is_merge || is_split;
+
+    // Keep the role of merges and splits only, since other opcodes ignore it
+    if (two) begin
+      entry.role = role_e'(push_instr[InstrRoleLsb+:2]);
+    end
     linked = two && entry.role != RoleLocal;
     local_two = two && !linked;
     needs_id = local_two || is_measure || (two && entry.role == RoleOwner);

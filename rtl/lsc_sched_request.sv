@@ -150,7 +150,9 @@ module lsc_sched_request
         needs_ctx[p] <= takes_ctx(head[p].instr.opcode);
         needs_entry[p] <= (takes_ctx(
             head[p].instr.opcode
-        ) || head[p].instr.opcode == OpSplit) && head[p].instr.role != RolePartner;
+        ) || head[p].instr.opcode == OpSplit) && !(is_cross(
+            head[p].instr.opcode, head[p].instr.role
+        ) && head[p].instr.role == RolePartner);
         kind_reserve[p] <= head_here && is_cross(
             head[p].instr.opcode, head[p].instr.role
         ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RolePartner && in_order &&
