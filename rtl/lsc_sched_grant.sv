@@ -265,11 +265,8 @@ module lsc_sched_grant
       end
       masked = linked[i] && hello[instr[i].link_west];
       ok = (sure[i] || (late[i] && ctx_free[instr[i].ctx])) && !masked;
-      // A cross-instance request counts only the older late candidates whose
-      // context is free in this cycle, as a local request does.
-      grant_link[i] = boundary && linked[i] && sure[i] && !hello[instr[i].link_west] &&
-          (!needs_entry[i] || entry_ok[i]);
-      grant[i] = linked[i] ? grant_link[i] : boundary && ok && (!needs_entry[i] || entry_ok[i]);
+      grant[i] = boundary && ok && (!needs_entry[i] || entry_ok[i]);
+      grant_link[i] = grant[i] && linked[i];
       grant_local[i] = grant[i] && !linked[i];
     end
   end
@@ -279,7 +276,7 @@ module lsc_sched_grant
   // only the strobes wait for the grant.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
-      link_cand[i] = linked[i] && sure[i];
+      link_cand[i] = linked[i] && (sure[i] || late[i]);
     end
     for (int k = 0; k < NumPairs; k++) begin
       grant_reserve[k] = 1'b0;
@@ -330,8 +327,8 @@ module lsc_sched_grant
   end
 
   // Count takers leaving the queue for the order rule. A cross-instance
-  // request leaves on its own grant, which comes from the short link terms,
-  // and a local one when its first patch starts.
+  // request leaves on its own grant, and a local one when its first patch
+  // starts.
   always_comb begin
     leave_ctx   = '0;
     leave_cross = '0;

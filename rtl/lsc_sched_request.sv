@@ -72,8 +72,10 @@ module lsc_sched_request
   logic   [NumPatches-1:0] sure_next;
   logic   [NumPatches-1:0] late_next;
 
-  // Older entry counts for each set of links withdrawn by a HELLO at phase 0
+  // Older entry counts and late contexts for each set of links withdrawn by
+  // a HELLO at phase 0
   count_t                  older_sure_by[NumPatches] [NumWithdraw];
+  logic   [    NumCtx-1:0] older_late_by[NumPatches] [NumWithdraw];
 
   // Decode the heads
   always_comb begin
@@ -203,7 +205,7 @@ module lsc_sched_request
   end
 
   // Claim contexts oldest first. A context that is still busy may free up in
-  // the phase-0 cycle, so a local request for it is kept as a late candidate.
+  // the phase-0 cycle, so a request for it is kept as a late candidate.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       older_claim[i] = 1'b0;
@@ -211,8 +213,7 @@ module lsc_sched_request
         older_claim[i] |= request[j] && claim_before[j][i];
       end
       sure_next[i] = request[i] && (!needs_ctx[i] || (!older_claim[i] && ctx_free[instr[i].ctx]));
-      late_next[i] = request[i] && needs_ctx[i] && !linked[i] && !older_claim[i] &&
-          !ctx_free[instr[i].ctx];
+      late_next[i] = request[i] && needs_ctx[i] && !older_claim[i] && !ctx_free[instr[i].ctx];
       cand_sure[i] = sure_next[i] && needs_entry[i];
       cand_late[i] = late_next[i] && needs_entry[i];
     end
@@ -227,8 +228,8 @@ module lsc_sched_request
       for (int i = 0; i < NumPatches; i++) begin
         for (int m = 0; m < NumWithdraw; m++) begin
           older_sure_by[i][m] <= '0;
+          older_late_by[i][m] <= '0;
         end
-        older_late[i] <= '0;
       end
       for (int c = 0; c < NumCtx; c++) begin
         take_sel[c]  <= '0;
@@ -238,30 +239,26 @@ module lsc_sched_request
       sure <= sure_next;
       late <= late_next;
       for (int i = 0; i < NumPatches; i++) begin
-        logic [NumCtx-1:0] late_ctx;
-        late_ctx = '0;
-        for (int j = 0; j < NumPatches; j++) begin
-          if (j != i && older[j][i]) begin
-            if (cand_late[j]) begin
-              late_ctx[instr[j].ctx] = 1'b1;
-            end
-          end
-        end
-        older_late[i] <= late_ctx;
-
         // Count once for every set of links that a HELLO may withdraw
         for (int m = 0; m < NumWithdraw; m++) begin
           count_t sure_count;
+          logic [NumCtx-1:0] late_ctx;
           logic [NumLinks-1:0] withdraw;
           withdraw   = NumLinks'(m);
           sure_count = '0;
+          late_ctx   = '0;
           for (int j = 0; j < NumPatches; j++) begin
-            if (j != i && older[j][i] && cand_sure[j] &&
-                !(linked[j] && withdraw[instr[j].link_west])) begin
-              sure_count += 1'b1;
+            if (j != i && older[j][i] && !(linked[j] && withdraw[instr[j].link_west])) begin
+              if (cand_sure[j]) begin
+                sure_count += 1'b1;
+              end
+              if (cand_late[j]) begin
+                late_ctx[instr[j].ctx] = 1'b1;
+              end
             end
           end
           older_sure_by[i][m] <= sure_count;
+          older_late_by[i][m] <= late_ctx;
         end
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -283,6 +280,7 @@ module lsc_sched_request
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       older_sure[i] = older_sure_by[i][hello];
+      older_late[i] = older_late_by[i][hello];
     end
   end
 

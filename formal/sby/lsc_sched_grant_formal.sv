@@ -335,6 +335,7 @@ module lsc_sched_grant_formal
   // Reach the cases that the proofs cover
   logic local_claim;
   logic late_claim;
+  logic late_link_claim;
   logic two_reserved;
   logic freed_claim;
   logic older_first;
@@ -343,6 +344,7 @@ module lsc_sched_grant_formal
   always_comb begin
     local_claim   = 1'b0;
     late_claim    = 1'b0;
+    late_link_claim = 1'b0;
     freed_claim   = 1'b0;
     two_reserved  = (reserved & (reserved - 1'b1)) != '0;
     older_first   = |(u_grant.u_request.request & u_grant.u_request.older_claim);
@@ -358,6 +360,9 @@ module lsc_sched_grant_formal
           late_claim |= u_grant.late[i];
           freed_claim |= ctx_busy[c] && ctx_done[c];
         end
+        if (claims[c][i] && u_grant.linked[i]) begin
+          late_link_claim |= u_grant.late[i];
+        end
       end
     end
   end
@@ -368,6 +373,10 @@ module lsc_sched_grant_formal
 
   always_comb begin
     c_late_grant : cover (rst_n && late_claim);
+  end
+
+  always_comb begin
+    c_late_link_grant : cover (rst_n && late_link_claim);
   end
 
   always_comb begin
