@@ -76,6 +76,7 @@ module lsc_parity_xlink
   // Owner rounds waiting to settle
   pending_idx_t       slot_round   [  NumCtx] [    Pending];
   entry_t             slot_entry   [  NumCtx] [    Pending];
+  logic               slot_has_id  [  NumCtx] [    Pending];
   logic               slot_partial [  NumCtx] [    Pending];
   logic               slot_split   [  NumCtx] [    Pending];
   logic               slot_last    [  NumCtx] [    Pending];
@@ -232,12 +233,12 @@ module lsc_parity_xlink
           && (rep_in[c] || pair_broken[c] || timed_out[c]);
       missing[c] = !rep_in[c];
 
-      settle_par[c] = head_owned && slot_partial[c][head[c]] && !par_sent[c] && own_in[c]
-          && (rep_in[c] || settle[c]);
+      settle_par[c] = head_owned && slot_has_id[c][head[c]] && slot_partial[c][head[c]]
+          && !par_sent[c] && own_in[c] && (rep_in[c] || settle[c]);
       settle_value[c] = own_par[c] ^ (rep_in[c] && rep_par[c]);
       settle_erased[c] = own_era[c] || missing[c] || rep_era[c];
-      settle_era[c] = settle[c] && settle_erased[c];
-      settle_end[c] = settle[c] && slot_last[c][head[c]];
+      settle_era[c] = settle[c] && slot_has_id[c][head[c]] && settle_erased[c];
+      settle_end[c] = settle[c] && slot_has_id[c][head[c]] && slot_last[c][head[c]];
       settle_entry[c] = slot_entry[c][head[c]];
       settle_round[c] = win_round - round_t'(pending_idx_t'(win_round[PendingW-1:0] - timer));
 
@@ -397,12 +398,15 @@ module lsc_parity_xlink
     end
   end
 
-  // Count owner rounds and reports
+  // Count owner rounds and reports. The split of a broken merge that no
+  // split instruction asked for has no entry, and its round is counted so
+  // that it settles and frees the context.
   logic alloc[NumCtx];
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      alloc[c] = open_start && open_active[c] && open_entry_valid[c]
+      alloc[c] = open_start && open_active[c]
+          && (open_entry_valid[c] || open_xlink[c].split_round)
           && (open_xlink[c].role == RoleOwner) && pair_run[c] && pair_owner[c];
     end
   end
@@ -508,6 +512,7 @@ module lsc_parity_xlink
       if (alloc[c]) begin
         slot_round[c][begun[c][PendingW-1:0]] <= open_round[PendingW-1:0];
         slot_entry[c][begun[c][PendingW-1:0]] <= open_entry[c];
+        slot_has_id[c][begun[c][PendingW-1:0]] <= open_entry_valid[c];
         slot_partial[c][begun[c][PendingW-1:0]] <= open_parity_round[c];
         slot_split[c][begun[c][PendingW-1:0]] <= open_xlink[c].split_round;
         slot_last[c][begun[c][PendingW-1:0]]    <= open_last_round[c]

@@ -61,6 +61,7 @@ module lsc_sched_grant
 
   localparam int unsigned PortW = $clog2(NumCtx);
   localparam int unsigned CountBits = 4;
+  localparam int unsigned RoomW = EntryW + 2;
 
   // Patch views for the requests
   logic    [NumPatches-1:0] free;
@@ -80,6 +81,7 @@ module lsc_sched_grant
   logic    [NumPatches-1:0] kind_go;
   logic    [NumPatches-1:0] kind_split_go;
   logic    [NumPatches-1:0] kind_split;
+  logic    [NumPatches-1:0] own_split;
   logic    [NumPatches-1:0] sure;
   logic    [NumPatches-1:0] late;
   logic    [ CountBits-1:0] older_sure    [NumPatches];
@@ -91,7 +93,7 @@ module lsc_sched_grant
   // Phase-0 grant
   logic    [ CountBits-1:0] port          [NumPatches];
   logic    [    NumCtx-1:0] late_free     [NumPatches];
-  logic    [    NumCtx : 0] room          [NumPatches];
+  logic    [    NumCtx : 0] room          [NumPatches] [NumCtx+1];
   entry_t                   port_entry    [NumPatches] [NumCtx+1];
   logic    [    NumCtx : 0] late_count    [NumPatches];
   logic    [NumPatches-1:0] entry_ok;
@@ -106,6 +108,15 @@ module lsc_sched_grant
   logic    [NumPatches-1:0] grant_link;
   logic    [NumPatches-1:0] start;
   logic    [NumPatches-1:0] xpop;
+
+  // Own splits of broken owner merges, each holding an entry's place until
+  // its split round settles, and how many do so at this phase 0
+  logic    [  NumPairs-1:0] grant_own;
+  logic    [  NumPairs-1:0] own_held;
+  logic    [  NumPairs-1:0] own_freed;
+  logic    [    NumCtx-1:0] own_ctx;
+  logic    [ CountBits-1:0] held_count;
+  logic    [    NumCtx : 0] freed_count;
 
   // Starts promised by the pairings
   logic    [NumPatches-1:0] xmerge;
@@ -166,6 +177,7 @@ module lsc_sched_grant
       .start_merge    (start_merge),
       .start_split    (start_split),
       .grant_split    (grant_split),
+      .grant_own      (grant_own),
       .grant_id       (grant_id),
       .grant_entry    (grant_entry),
       .hello          (hello),
@@ -208,6 +220,7 @@ module lsc_sched_grant
       .kind_go      (kind_go),
       .kind_split_go(kind_split_go),
       .kind_split   (kind_split),
+      .own_split    (own_split),
       .sure         (sure),
       .late         (late),
       .hello        (hello),
@@ -221,16 +234,61 @@ module lsc_sched_grant
       .retire_id    (retire_id)
   );
 
+  // Count the entries that own splits hold. An own split takes no entry of
+  // the commit unit, because it has no ID to commit, so its place is kept
+  // here until its context is done, and one done in this cycle is free.
+  always_comb begin
+    held_count = '0;
+    own_ctx = '0;
+    for (int k = 0; k < NumPairs; k++) begin
+      own_freed[k] = own_held[k] && ctx_done[pair[k].ctx];
+      held_count += CountBits'(own_held[k]);
+      if (own_held[k]) begin
+        own_ctx[pair[k].ctx] = 1'b1;
+      end
+    end
+  end
+
+  // Count the held entries freed in this cycle, one-hot
+  always_comb begin
+    logic [CountBits-1:0] count;
+    count = CountBits'($countones(own_ctx & ctx_done));
+    for (int r = 0; r <= NumCtx; r++) begin
+      freed_count[r] = count == CountBits'(r);
+    end
+  end
+
+  // Hold the place of every granted own split
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_held <= '0;
+    end else begin
+      for (int k = 0; k < NumPairs; k++) begin
+        if (grant_split[k] && grant_own[k]) begin
+          own_held[k] <= 1'b1;
+        end else if (own_freed[k] || pair[k].step != PairSplit) begin
+          own_held[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Work out, from registers alone, whether each request still finds a free
-  // entry and which entry it takes for every number of older late takers.
-  // Only the count of late takers whose context is free now then selects
-  // among them, which keeps the adder and the compare off the phase-0 path.
+  // entry and which entry it takes for every number of older late takers,
+  // and for every number of held entries freed. Only the counts of late
+  // takers whose context is free now and of held entries freed now then
+  // select among them, which keeps the adders and the compare off the
+  // phase-0 path. The held entries count ahead of every request.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       for (int n = 0; n <= NumCtx; n++) begin
         logic [CountBits-1:0] slot;
         slot = older_sure[i] + CountBits'(n);
-        room[i][n] = (EntryW + 1)'(slot) < alloc.free_count;
+        for (int r = 0; r <= NumCtx; r++) begin
+          logic [RoomW-1:0] taken;
+          taken = RoomW'(slot) + RoomW'(held_count);
+          room[i][n][r] = taken < RoomW'(alloc.free_count) + RoomW'(r);
+        end
         port_entry[i][n] = alloc.free_idx[slot[PortW-1:0]];
       end
     end
@@ -256,7 +314,10 @@ module lsc_sched_grant
     for (int i = 0; i < NumPatches; i++) begin
       logic ok;
       logic masked;
-      entry_ok[i]  = |(room[i] & late_count[i]);
+      entry_ok[i] = 1'b0;
+      for (int n = 0; n <= NumCtx; n++) begin
+        entry_ok[i] |= late_count[i][n] && |(room[i][n] & freed_count);
+      end
       grant_idx[i] = '0;
       for (int n = 0; n <= NumCtx; n++) begin
         if (late_count[i][n]) begin
@@ -283,6 +344,7 @@ module lsc_sched_grant
       grant_go[k] = 1'b0;
       grant_split_go[k] = 1'b0;
       grant_split[k] = 1'b0;
+      grant_own[k] = 1'b0;
       grant_patch[k] = '0;
       grant_ctx[k] = '0;
       grant_xx[k] = 1'b0;
@@ -294,6 +356,7 @@ module lsc_sched_grant
           grant_go[k] |= grant_link[i] && kind_go[i];
           grant_split_go[k] |= grant_link[i] && kind_split_go[i];
           grant_split[k] |= grant_link[i] && kind_split[i];
+          grant_own[k] |= own_split[i];
           grant_patch[k] |= patch_t'(i);
           grant_ctx[k] |= instr[i].ctx;
           grant_xx[k] |= instr[i].opcode == OpMergeXx;
@@ -318,7 +381,7 @@ module lsc_sched_grant
     for (int x = 0; x < NumPatches; x++) begin
       start[x] = joined[x] && grant_local[instr[x].patch_a];
       h_start[x] = start[x] && instr[x].opcode == OpRotate;
-      xpop[x] = grant[x] && linked[x];
+      xpop[x] = grant[x] && linked[x] && !own_split[x];
       if (xsplit[x] && head[x].valid && head[x].instr.opcode == OpSplit &&
           head[x].instr.role == RolePartner && head[x].instr.patch_a == patch_t'(x)) begin
         xpop[x] = 1'b1;
@@ -364,7 +427,7 @@ module lsc_sched_grant
       claim_target[k] = '0;
       claim_pauli[k] = PauliI;
       for (int i = 0; i < NumPatches; i++) begin
-        claim[k][i] = grant[i] && needs_entry[i] && port[i] == CountBits'(k);
+        claim[k][i] = grant[i] && needs_entry[i] && !own_split[i] && port[i] == CountBits'(k);
         if (claim[k][i]) begin
           claim_id[k] |= instr[i].op_id;
           claim_target[k] |= instr[i].target;

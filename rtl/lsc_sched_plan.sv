@@ -25,6 +25,7 @@ module lsc_sched_plan
     input  logic           [  NumPairs-1:0] start_merge,
     input  logic           [  NumPairs-1:0] start_split,
     input  logic           [  NumPairs-1:0] grant_split,
+    input  logic           [  NumPairs-1:0] grant_own,
     input  op_id_t                          grant_id       [  NumPairs],
     input  entry_t                          grant_entry    [  NumPairs],
     input  logic           [  NumLinks-1:0] hello,
@@ -92,6 +93,7 @@ module lsc_sched_plan
       patch_t x;
       ctx_t   c;
       logic   owner;
+      logic   with_id;
       x = pair[k].patch;
       c = pair[k].ctx;
       owner = pair[k].role == RoleOwner;
@@ -117,15 +119,18 @@ module lsc_sched_plan
             last_round: pair[k].length == dist_t'(1)
         };
       end
+
+      // A broken owner's own split has no ID, so it has no entry and no parity
+      with_id = owner && !(grant_split[k] && grant_own[k]);
       if (start_split[k] || grant_split[k]) begin
         xsplit[x] = 1'b1;
         ctx_xsplit[c] = 1'b1;
         ctx_xplan[c] = '{
             active: 1'b1,
-            entry_valid: owner,
-            entry: !owner ? '0 : grant_split[k] ? grant_entry[k] : pair[k].split_entry,
-            op_id: !owner ? '0 : grant_split[k] ? grant_id[k] : pair[k].split_id,
-            parity_round: 1'b1,
+            entry_valid: with_id,
+            entry: !with_id ? '0 : grant_split[k] ? grant_entry[k] : pair[k].split_entry,
+            op_id: !with_id ? '0 : grant_split[k] ? grant_id[k] : pair[k].split_id,
+            parity_round: with_id || !owner,
             last_round: 1'b1
         };
       end

@@ -37,6 +37,7 @@ module lsc_sched_request
     output logic     [NumPatches-1:0] kind_go,
     output logic     [NumPatches-1:0] kind_split_go,
     output logic     [NumPatches-1:0] kind_split,
+    output logic     [NumPatches-1:0] own_split,
     // Ranked requests, registered
     output logic     [NumPatches-1:0] sure,
     output logic     [NumPatches-1:0] late,
@@ -61,6 +62,8 @@ module lsc_sched_request
   logic   [NumPatches-1:0] ready_q;
   logic   [NumPatches-1:0] split_owner;
   logic   [NumPatches-1:0] broken_split;
+  logic   [NumPatches-1:0] own_first;
+  pair_t                   own_pair     [NumPatches];
   logic   [NumPatches-1:0] valid_q;
   logic   [NumPatches-1:0] older        [NumPatches];
   logic   [NumPatches-1:0] claim_before [NumPatches];
@@ -104,6 +107,24 @@ module lsc_sched_request
     end
   end
 
+  // Find the owner's merges that a HELLO has broken with no split queued. The
+  // patch queue is then empty, because the push refuses every other
+  // instruction on the patch until the split comes. Such a split ranks ahead
+  // of every queued request.
+  always_comb begin
+    for (int p = 0; p < NumPatches; p++) begin
+      own_first[p] = 1'b0;
+      own_pair[p]  = '0;
+      for (int m = 0; m < NumPairs; m++) begin
+        if (pair[m].role == RoleOwner && pair[m].step == PairRunning &&
+            pair[m].patch == patch_t'(p) && (pair[m].broken || hello[m/NumLinkTags])) begin
+          own_first[p] = !head[p].valid;
+          own_pair[p]  = pair_t'(m);
+        end
+      end
+    end
+  end
+
   // Register the heads with their requests and push order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,6 +140,7 @@ module lsc_sched_request
       kind_go <= '0;
       kind_split_go <= '0;
       kind_split <= '0;
+      own_split <= '0;
       for (int i = 0; i < NumPatches; i++) begin
         instr[i] <= '0;
         older[i] <= '0;
@@ -126,11 +148,12 @@ module lsc_sched_request
       end
     end else begin
       for (int p = 0; p < NumPatches; p++) begin
-        pair_t k;
-        logic  head_here;
-        logic  in_order;
-        logic  owner_split;
-        logic  link_hello;
+        pair_t   k;
+        logic    head_here;
+        logic    in_order;
+        logic    owner_split;
+        logic    link_hello;
+        queued_t own;
         k = pair_of(head[p].instr.link_west, head[p].instr.tag);
         head_here = head[p].valid && head[p].instr.patch_a == patch_t'(p);
         owner_split = head_here && head[p].instr.opcode == OpSplit &&
@@ -170,11 +193,37 @@ module lsc_sched_request
         // round. A HELLO of this cycle counts as a break already.
         kind_split[p] <= owner_split && (pair[k].broken || link_hello);
         split_owner[p] <= owner_split;
+        own_split[p] <= 1'b0;
+
+        // Raise the merge's own split in the patch's request slot
+        if (own_first[p]) begin
+          own = '0;
+          own.opcode = OpSplit;
+          own.patch_a = patch_t'(p);
+          own.patch_b = patch_t'(p);
+          own.ctx = pair[own_pair[p]].ctx;
+          own.target = patch_t'(p);
+          own.role = RoleOwner;
+          {own.link_west, own.tag} = own_pair[p];
+          instr[p] <= own;
+          valid_q[p] <= 1'b1;
+          joined[p] <= 1'b0;
+          two[p] <= 1'b0;
+          linked[p] <= 1'b1;
+          needs_ctx[p] <= 1'b0;
+          needs_entry[p] <= 1'b1;
+          kind_reserve[p] <= 1'b0;
+          kind_go[p] <= 1'b0;
+          kind_split_go[p] <= 1'b0;
+          kind_split[p] <= 1'b1;
+          split_owner[p] <= 1'b1;
+          own_split[p] <= 1'b1;
+        end
       end
       ready_q <= ready;
       for (int i = 0; i < NumPatches; i++) begin
         for (int j = 0; j < NumPatches; j++) begin
-          older[i][j] <= head_rank[i] < head_rank[j];
+          older[i][j] <= own_first[i] || (head_rank[i] < head_rank[j] && !own_first[j]);
           claim_before[i][j] <= i != j && takes_ctx(
               head[i].instr.opcode
           ) && takes_ctx(

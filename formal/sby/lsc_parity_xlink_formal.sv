@@ -180,8 +180,8 @@ module lsc_parity_xlink_formal
 
   assign report_now = run && owner && rx_report[LinkEast][0].valid
       && (rx_report[LinkEast][0].epoch == epoch);
-  assign round_now = open_start && open_active[0] && open_entry_valid[0]
-      && (open_xlink[0].role == RoleOwner);
+  assign round_now = open_start && open_active[0]
+      && (open_entry_valid[0] || open_xlink[0].split_round) && (open_xlink[0].role == RoleOwner);
 
   always_ff @(posedge clk) begin
     if (!rst_n || starts) begin

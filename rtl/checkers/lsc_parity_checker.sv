@@ -32,7 +32,7 @@ module lsc_parity_checker
     input logic                      hello       [NumLinks],
     input logic                      settle      [  NumCtx],
     input logic                      settle_par  [  NumCtx],
-    input logic                      settle_era  [  NumCtx],
+    input logic                      round_erased[  NumCtx],
     input link_report_t              rx_report   [NumLinks][NumLinkTags],
     input logic                      round_start,
     input logic                      round_active[  NumCtx],
@@ -133,13 +133,15 @@ module lsc_parity_checker
   logic        o_due_valid [NumCtx] [MaxRounds];
   int unsigned o_due       [NumCtx] [MaxRounds];
   logic        owner_round [NumCtx];
+  logic        own_split   [NumCtx];
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       local_ctx[c] = !x_busy[c] && (open_xlink[c].role == RoleLocal);
       tx_now[c] = x_busy[c] && !x_owner[c] && tx_report[x_west[c]][x_tag[c]].valid;
       owner_round[c] = x_busy[c] && x_owner[c] && open_plan[c].active
-          && open_plan[c].entry_valid && (open_xlink[c].role == RoleOwner);
+          && (open_plan[c].entry_valid || open_xlink[c].split_round)
+          && (open_xlink[c].role == RoleOwner);
     end
   end
 
@@ -167,6 +169,7 @@ module lsc_parity_checker
           o_opened[c] <= 0;
           o_settled[c] <= 0;
           o_ends[c] <= 0;
+          own_split[c] <= 1'b0;
           for (int k = 0; k < MaxRounds; k++) begin
             o_due_valid[c][k] <= 1'b0;
           end
@@ -191,7 +194,8 @@ module lsc_parity_checker
             end
           end
           if (boundary && owner_round[c]) begin
-            o_opened[c] <= o_opened[c] + 1;
+            o_opened[c]  <= o_opened[c] + 1;
+            own_split[c] <= !open_plan[c].entry_valid;
           end
           if (settle[c]) begin
             o_settled[c] <= o_settled[c] + 1;
@@ -245,7 +249,7 @@ module lsc_parity_checker
     // splits the merge ahead of its planned last round
     a_owner_merge_ends_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_done[c] && x_busy[c] && x_owner[c] |-> o_ends[c] == 1 && end_valid[c]);
+        ctx_done[c] && x_busy[c] && x_owner[c] |-> o_ends[c] == 1 && (end_valid[c] || own_split[c]));
 
     a_owner_settle_by_timeout :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -469,9 +473,9 @@ module lsc_parity_checker
 
     assign report_now = pair_run[c] && pair_owner[c] && rx_report[pair_west[c]][pair_tag[c]].valid
         && rx_report[pair_west[c]][pair_tag[c]].epoch == pair_epoch[c];
-    assign round_now = round_start && round_active[c] && round_entry[c]
-        && round_xlink[c].role == RoleOwner;
-    assign clean_now = settle[c] && !settle_era[c];
+    assign round_now = round_start && round_active[c]
+        && (round_entry[c] || round_xlink[c].split_round) && round_xlink[c].role == RoleOwner;
+    assign clean_now = settle[c] && !round_erased[c];
 
     always_ff @(posedge clk) begin
       if (!rst_n || pair_start[c]) begin
@@ -531,7 +535,7 @@ bind lsc_parity lsc_parity_checker u_parity_checker (
     .hello       (link_rep.hello),
     .settle      (settle),
     .settle_par  (settle_par),
-    .settle_era  (settle_era),
+    .round_erased(settle_erased),
     .rx_report   (link_rep.rx_report),
     .round_start (open_start),
     .round_active(open_active),
