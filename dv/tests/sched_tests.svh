@@ -217,6 +217,44 @@ task automatic test_commit_at_rotation();
 endtask
 
 //--------------------------------------------------------------------------
+// Fields that an opcode does not list
+//--------------------------------------------------------------------------
+
+// Measures carry every role code in bits 38:37 and junk in patch B, link,
+// tag and count, and a rotation and an idle count carry junk in every field
+// between bit 56 and bit 16. Each must run as if those bits were 0, and
+// every measure must commit.
+task automatic test_ignored_fields();
+  prepare_blocks(0);
+  for (int side = 0; side < NumBlocks; side++) begin
+    logic [63:0] word;
+    for (int i = 0; i < 8; i++) begin
+      int p;
+      p = 2 + i % 4;
+      word = instr_measure(p, (i + side) % 2, i % 4, 1 + i, p, 2'(draw(side, 4)));
+      word[38:37] = 2'(i % 4);
+      word[56:54] = 3'(7 - i);
+      word[36:34] = 3'(i);
+      word[15:0] = 16'(i);
+      push(side, word);
+      intend_random(side, 1 + i, 1);
+    end
+    word = instr_rotate(0);
+    word[56:16] = {21'h1f_ffff, 20'hf_ffff};
+    push(side, word);
+    word = instr_idle(1, 2);
+    word[56:16] = {21'h15_5555, 20'h5_5555};
+    push(side, word);
+  end
+  run_blocks();
+  fork
+    settle(0, 60);
+    settle(1, 60);
+  join
+  for (int side = 0; side < NumBlocks; side++) check_measure_rounds(side);
+endtask
+
+//--------------------------------------------------------------------------
 // Dispatcher
 //--------------------------------------------------------------------------
 
@@ -224,3 +262,4 @@ endtask
 `LSC_TEST("late_frame_table", test_late_frame(1'b0);)
 `LSC_TEST("late_frame_swap", test_late_frame(1'b1);)
 `LSC_TEST("commit_at_rotation", test_commit_at_rotation();)
+`LSC_TEST("ignored_fields", test_ignored_fields();)
