@@ -247,6 +247,11 @@ the owner gives:
 * ``end_*`` when the operation's last active round is settled,
 * ``ctx_done`` when the split round is settled.
 
+The split that a broken merge raises with no split instruction queued has no
+operation ID, so its plan carries no commit entry and no parity round. The
+unit still counts and settles its round, which gives ``ctx_done``, and gives
+the commit unit nothing for it.
+
 When the partner's half closes last, a report that leaves the partner's
 completion check at edge 4 is in the link's transmit register at edge 5 and
 in the owner's receive register at edge 6, and it is applied at edge 7. A seam
@@ -336,12 +341,8 @@ them as one unit with the rest of the scheduler.
    * - A patch table update that takes effect at the boundary
      - always, because a mask frame still open in phase 63 holds the update
        back to the next boundary
-   * - A context released (``ctx_done``) or a reservation cancelled, for a
-       local merge or measure
+   * - A context released (``ctx_done``) or a reservation cancelled
      - by phase 0
-   * - A context released or a reservation cancelled, for a cross-instance
-       merge
-     - by phase 63
    * - Free commit entries (``alloc.free_count``)
      - by phase 0, as the registered count
    * - A received READY, GO or SPLIT-GO
@@ -354,8 +355,9 @@ them as one unit with the rest of the scheduler.
 
 A change that comes later takes part in the next boundary. In the final stage
 a request is granted when its context was free at ranking or is free now, and
-its count of older entry takers, plus the older local takers of contexts freed
-since the ranking, is below the free entry count. A cross-instance request
+its count of older entry takers, plus the older takers of contexts freed since
+the ranking, is below the free entry count. A cross-instance merge (READY or
+GO) is ranked and granted on the same terms as a local one. A cross-instance request
 that needs an entry (GO, SPLIT-GO or a broken owner's split) is counted in the
 same way as a local one, so an older local request whose context is still open
 in the phase-0 cycle takes no entry from it. A request withdrawn by a HELLO in
@@ -371,6 +373,15 @@ from the first one after the HELLO, in any merge or merged round. A HELLO in
 phase 62 or 63 counts as a break already in the ranking, and the split's kind
 is registered in phase 63 with that HELLO, so the split is granted at the
 boundary that follows like the partner's split.
+
+When no split instruction for that merge is queued, the patch queue is empty,
+because the push refuses every other instruction on the patch until the split
+comes. The request unit then raises the merge's own split in the patch's
+request slot, ranked ahead of every queued request. It needs a commit entry
+like any split but has no ID to commit, so it claims no entry of the commit
+unit. The grant unit keeps its place instead: every entry count of the final
+stage is raised by the number of own splits whose context is not yet done,
+counting a context done in the phase-0 cycle as free.
 
 The grant works out ahead of the phase-0 cycle, for every possible number of
 older late takers, whether a request still finds a free entry and which entry

@@ -69,7 +69,7 @@ Features and tests
      - ``sync_pulse``, ``regs_irq``, ``round_wrap``
    * - Grants, merge and split, measure, rotation and idle instructions
      - ``merge_zz``, ``merge_xx``, ``seam_after_split``, ``grant_limits``,
-       ``split_holds``, ``measure``, ``idle_counts``
+       ``split_holds``, ``measure``, ``idle_counts``, ``ignored_fields``
    * - Mask stream, late and skipped frames
      - ``mask_late``, ``late_frame_table``, ``late_frame_swap``, every test
        through the model
@@ -487,6 +487,11 @@ frame or a commit.
        The split's final record is accepted in phase 63, so that it commits
        at the edge that starts the second rotation. The frame must end as I
        with the identity transform.
+   * - ``ignored_fields``
+     - Measures carry every role code in bits 38:37 and junk in patch B,
+       link, tag and count, and a rotation and an idle count carry junk in
+       every field from bit 56 to bit 16. Each must run as if those fields
+       were 0, and every measure must commit.
    * - ``late_frame_table_hold``
      - Both blocks write the table change of ``late_frame_table``. The late
        frame of dut_a ends in phase 62, so the new table takes effect at the
@@ -510,10 +515,10 @@ Further link cases
    * - ``link_broken_merge_no_split``
      - dut_a owns a merge of length 3 whose split is not pushed, and the
        HELLO of dut_b breaks it in phase 52 of the round whose phase 0
-       captured its first merge round. The merge must commit as unreliable,
-       and the reference model predicts when. It is a known issue, because
-       the interface does not give the end of the active rounds in this case
-       and the model and the design take different rounds.
+       captured its first merge round. The owner must split the patch at the
+       next phase 0 with no split instruction, end the merge's active rounds
+       with the round before, and commit the merge as unreliable when the
+       reference model predicts.
    * - ``link_parity_report_late``
      - The partner's report of the merge's parity round, then of the split
        round, arrives one cycle after the link timeout. The owner must settle
