@@ -81,7 +81,6 @@ module lsc_sched_grant
   logic    [NumPatches-1:0] kind_go;
   logic    [NumPatches-1:0] kind_split_go;
   logic    [NumPatches-1:0] kind_split;
-  logic    [NumPatches-1:0] own_split;
   logic    [NumPatches-1:0] sure;
   logic    [NumPatches-1:0] late;
   logic    [ CountBits-1:0] older_sure    [NumPatches];
@@ -112,6 +111,9 @@ module lsc_sched_grant
   // Own splits of broken owner merges, each holding an entry's place until
   // its split round settles, and how many do so at this phase 0
   logic    [  NumPairs-1:0] grant_own;
+  logic    [  NumPairs-1:0] own_sure;
+  logic    [ CountBits-1:0] own_before    [  NumPairs];
+  logic    [    NumCtx : 0] own_room      [  NumPairs];
   logic    [  NumPairs-1:0] own_held;
   logic    [  NumPairs-1:0] own_freed;
   logic    [    NumCtx-1:0] own_ctx;
@@ -220,7 +222,6 @@ module lsc_sched_grant
       .kind_go      (kind_go),
       .kind_split_go(kind_split_go),
       .kind_split   (kind_split),
-      .own_split    (own_split),
       .sure         (sure),
       .late         (late),
       .hello        (hello),
@@ -229,6 +230,8 @@ module lsc_sched_grant
       .take_sel     (take_sel),
       .split_sel    (split_sel),
       .older_late   (older_late),
+      .own_sure     (own_sure),
+      .own_before   (own_before),
       .retire_req   (retire_req),
       .retire_commit(retire_commit),
       .retire_id    (retire_id)
@@ -278,7 +281,8 @@ module lsc_sched_grant
   // and for every number of held entries freed. Only the counts of late
   // takers whose context is free now and of held entries freed now then
   // select among them, which keeps the adders and the compare off the
-  // phase-0 path. The held entries count ahead of every request.
+  // phase-0 path. The held entries and the own splits count ahead of every
+  // request.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       for (int n = 0; n <= NumCtx; n++) begin
@@ -290,6 +294,13 @@ module lsc_sched_grant
           room[i][n][r] = taken < RoomW'(alloc.free_count) + RoomW'(r);
         end
         port_entry[i][n] = alloc.free_idx[slot[PortW-1:0]];
+      end
+    end
+    for (int k = 0; k < NumPairs; k++) begin
+      for (int r = 0; r <= NumCtx; r++) begin
+        logic [RoomW-1:0] taken;
+        taken = RoomW'(own_before[k]) + RoomW'(held_count);
+        own_room[k][r] = taken < RoomW'(alloc.free_count) + RoomW'(r);
       end
     end
   end
@@ -334,7 +345,8 @@ module lsc_sched_grant
 
   // Hand linked-instance grants to the pairings. At most one request per
   // pairing is a candidate, so the fields are ORed from the candidate and
-  // only the strobes wait for the grant.
+  // only the strobes wait for the grant. The own split of a broken owner
+  // merge is granted from its pairing, and its fields are the pairing's.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       link_cand[i] = linked[i] && (sure[i] || late[i]);
@@ -343,8 +355,9 @@ module lsc_sched_grant
       grant_reserve[k] = 1'b0;
       grant_go[k] = 1'b0;
       grant_split_go[k] = 1'b0;
-      grant_split[k] = 1'b0;
-      grant_own[k] = 1'b0;
+      grant_own[k] = boundary && own_sure[k] && !hello[k/NumLinkTags] &&
+          |(own_room[k] & freed_count);
+      grant_split[k] = grant_own[k];
       grant_patch[k] = '0;
       grant_ctx[k] = '0;
       grant_xx[k] = 1'b0;
@@ -356,7 +369,6 @@ module lsc_sched_grant
           grant_go[k] |= grant_link[i] && kind_go[i];
           grant_split_go[k] |= grant_link[i] && kind_split_go[i];
           grant_split[k] |= grant_link[i] && kind_split[i];
-          grant_own[k] |= own_split[i];
           grant_patch[k] |= patch_t'(i);
           grant_ctx[k] |= instr[i].ctx;
           grant_xx[k] |= instr[i].opcode == OpMergeXx;
@@ -381,7 +393,7 @@ module lsc_sched_grant
     for (int x = 0; x < NumPatches; x++) begin
       start[x] = joined[x] && grant_local[instr[x].patch_a];
       h_start[x] = start[x] && instr[x].opcode == OpRotate;
-      xpop[x] = grant[x] && linked[x] && !own_split[x];
+      xpop[x] = grant[x] && linked[x];
       if (xsplit[x] && head[x].valid && head[x].instr.opcode == OpSplit &&
           head[x].instr.role == RolePartner && head[x].instr.patch_a == patch_t'(x)) begin
         xpop[x] = 1'b1;
@@ -427,7 +439,7 @@ module lsc_sched_grant
       claim_target[k] = '0;
       claim_pauli[k] = PauliI;
       for (int i = 0; i < NumPatches; i++) begin
-        claim[k][i] = grant[i] && needs_entry[i] && !own_split[i] && port[i] == CountBits'(k);
+        claim[k][i] = grant[i] && needs_entry[i] && port[i] == CountBits'(k);
         if (claim[k][i]) begin
           claim_id[k] |= instr[i].op_id;
           claim_target[k] |= instr[i].target;

@@ -37,12 +37,14 @@ module lsc_sched_request
     output logic     [NumPatches-1:0] kind_go,
     output logic     [NumPatches-1:0] kind_split_go,
     output logic     [NumPatches-1:0] kind_split,
-    output logic     [NumPatches-1:0] own_split,
     // Ranked requests, registered
     output logic     [NumPatches-1:0] sure,
     output logic     [NumPatches-1:0] late,
     output logic     [           3:0] older_sure   [NumPatches],
     output logic     [    NumCtx-1:0] older_late   [NumPatches],
+    // Own splits of broken owner merges, ranked ahead of every request
+    output logic     [  NumPairs-1:0] own_sure,
+    output logic     [           3:0] own_before   [  NumPairs],
     output logic     [NumPatches-1:0] take_sel     [    NumCtx],
     output logic     [NumPatches-1:0] split_sel    [    NumCtx],
     // Heads to retire
@@ -62,11 +64,9 @@ module lsc_sched_request
   logic   [NumPatches-1:0] ready_q;
   logic   [NumPatches-1:0] split_owner;
   logic   [NumPatches-1:0] broken_split;
-  logic   [NumPatches-1:0] own_first;
-  pair_t                   own_pair     [NumPatches];
   logic   [NumPatches-1:0] valid_q;
-  logic   [NumPatches-1:0] older        [NumPatches];
-  logic   [NumPatches-1:0] claim_before [NumPatches];
+  logic   [NumPatches-1:0] older        [ NumPatches];
+  logic   [NumPatches-1:0] claim_before [ NumPatches];
 
   logic   [NumPatches-1:0] request;
   logic   [NumPatches-1:0] older_claim;
@@ -77,8 +77,11 @@ module lsc_sched_request
 
   // Older entry counts and late contexts for each set of links withdrawn by
   // a HELLO at phase 0
-  count_t                  older_sure_by[NumPatches] [NumWithdraw];
-  logic   [    NumCtx-1:0] older_late_by[NumPatches] [NumWithdraw];
+  count_t                  older_sure_by[ NumPatches] [NumWithdraw];
+  logic   [    NumCtx-1:0] older_late_by[ NumPatches] [NumWithdraw];
+
+  logic   [  NumPairs-1:0] own_next;
+  count_t                  own_count_by [NumWithdraw];
 
   // Decode the heads
   always_comb begin
@@ -107,24 +110,6 @@ module lsc_sched_request
     end
   end
 
-  // Find the owner's merges that a HELLO has broken with no split queued. The
-  // patch queue is then empty, because the push refuses every other
-  // instruction on the patch until the split comes. Such a split ranks ahead
-  // of every queued request.
-  always_comb begin
-    for (int p = 0; p < NumPatches; p++) begin
-      own_first[p] = 1'b0;
-      own_pair[p]  = '0;
-      for (int m = 0; m < NumPairs; m++) begin
-        if (pair[m].role == RoleOwner && pair[m].step == PairRunning &&
-            pair[m].patch == patch_t'(p) && (pair[m].broken || hello[m/NumLinkTags])) begin
-          own_first[p] = !head[p].valid;
-          own_pair[p]  = pair_t'(m);
-        end
-      end
-    end
-  end
-
   // Register the heads with their requests and push order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,7 +125,6 @@ module lsc_sched_request
       kind_go <= '0;
       kind_split_go <= '0;
       kind_split <= '0;
-      own_split <= '0;
       for (int i = 0; i < NumPatches; i++) begin
         instr[i] <= '0;
         older[i] <= '0;
@@ -148,12 +132,11 @@ module lsc_sched_request
       end
     end else begin
       for (int p = 0; p < NumPatches; p++) begin
-        pair_t   k;
-        logic    head_here;
-        logic    in_order;
-        logic    owner_split;
-        logic    link_hello;
-        queued_t own;
+        pair_t k;
+        logic  head_here;
+        logic  in_order;
+        logic  owner_split;
+        logic  link_hello;
         k = pair_of(head[p].instr.link_west, head[p].instr.tag);
         head_here = head[p].valid && head[p].instr.patch_a == patch_t'(p);
         owner_split = head_here && head[p].instr.opcode == OpSplit &&
@@ -193,37 +176,11 @@ module lsc_sched_request
         // round. A HELLO of this cycle counts as a break already.
         kind_split[p] <= owner_split && (pair[k].broken || link_hello);
         split_owner[p] <= owner_split;
-        own_split[p] <= 1'b0;
-
-        // Raise the merge's own split in the patch's request slot
-        if (own_first[p]) begin
-          own = '0;
-          own.opcode = OpSplit;
-          own.patch_a = patch_t'(p);
-          own.patch_b = patch_t'(p);
-          own.ctx = pair[own_pair[p]].ctx;
-          own.target = patch_t'(p);
-          own.role = RoleOwner;
-          {own.link_west, own.tag} = own_pair[p];
-          instr[p] <= own;
-          valid_q[p] <= 1'b1;
-          joined[p] <= 1'b0;
-          two[p] <= 1'b0;
-          linked[p] <= 1'b1;
-          needs_ctx[p] <= 1'b0;
-          needs_entry[p] <= 1'b1;
-          kind_reserve[p] <= 1'b0;
-          kind_go[p] <= 1'b0;
-          kind_split_go[p] <= 1'b0;
-          kind_split[p] <= 1'b1;
-          split_owner[p] <= 1'b1;
-          own_split[p] <= 1'b1;
-        end
       end
       ready_q <= ready;
       for (int i = 0; i < NumPatches; i++) begin
         for (int j = 0; j < NumPatches; j++) begin
-          older[i][j] <= own_first[i] || (head_rank[i] < head_rank[j] && !own_first[j]);
+          older[i][j] <= head_rank[i] < head_rank[j];
           claim_before[i][j] <= i != j && takes_ctx(
               head[i].instr.opcode
           ) && takes_ctx(
@@ -250,6 +207,42 @@ module lsc_sched_request
       request[p] = ((ready_q[p] || kind_reserve[p] || kind_go[p] || kind_split_go[p]) &&
                     !(linked[p] && (hello[instr[p].link_west] || hello_prev[instr[p].link_west])) ||
                     broken_split[p]) && patch_ok && (!two[p] || partner_ok);
+    end
+  end
+
+  // Raise the split of an owner's merge that a HELLO broke when no split is
+  // queued for it. The patch queue is then empty, because the push refuses
+  // every other instruction on the patch until the split comes.
+  always_comb begin
+    for (int k = 0; k < NumPairs; k++) begin
+      patch_t p;
+      p = pair[k].patch;
+      own_next[k] = pair[k].role == RoleOwner && pair[k].step == PairRunning &&
+          (pair[k].broken || hello[k/NumLinkTags]) && !valid_q[p] &&
+          !(held[p] && !release_patch[p]) && enable_next[p];
+    end
+  end
+
+  // Count the own splits for every set of links that a HELLO at phase 0 may
+  // withdraw
+  always_comb begin
+    for (int m = 0; m < NumWithdraw; m++) begin
+      logic [NumLinks-1:0] withdraw;
+      withdraw = NumLinks'(m);
+      own_count_by[m] = '0;
+      for (int k = 0; k < NumPairs; k++) begin
+        if (own_next[k] && !withdraw[k/NumLinkTags]) begin
+          own_count_by[m] += 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_sure <= '0;
+    end else begin
+      own_sure <= own_next;
     end
   end
 
@@ -294,7 +287,7 @@ module lsc_sched_request
           logic [NumCtx-1:0] late_ctx;
           logic [NumLinks-1:0] withdraw;
           withdraw   = NumLinks'(m);
-          sure_count = '0;
+          sure_count = own_count_by[m];
           late_ctx   = '0;
           for (int j = 0; j < NumPatches; j++) begin
             if (j != i && older[j][i] && !(linked[j] && withdraw[instr[j].link_west])) begin
@@ -330,6 +323,21 @@ module lsc_sched_request
     for (int i = 0; i < NumPatches; i++) begin
       older_sure[i] = older_sure_by[i][hello];
       older_late[i] = older_late_by[i][hello];
+    end
+  end
+
+  // Count the own splits ahead of each own split. One that a HELLO withdraws
+  // at phase 0 still counts here, because only the local requests behind a
+  // withdrawn request are owed its entry, and this keeps the count off the
+  // phase-0 path.
+  always_comb begin
+    for (int k = 0; k < NumPairs; k++) begin
+      own_before[k] = '0;
+      for (int j = 0; j < k; j++) begin
+        if (own_sure[j]) begin
+          own_before[k] += 1'b1;
+        end
+      end
     end
   end
 

@@ -259,24 +259,6 @@ module lsc_sched_grant_formal
     m_heads_held : assume (heads_ok);
   end
 
-  // Queue nothing but its split on the patch of an owner's running merge, as
-  // the push refuses every other instruction there
-  always_comb begin
-    logic owner_heads_ok;
-    owner_heads_ok = 1'b1;
-    for (int k = 0; k < NumPairs; k++) begin
-      if (pair[k].role == RoleOwner && pair[k].step == PairRunning &&
-          head[pair[k].patch].valid) begin
-        owner_heads_ok &= head[pair[k].patch].instr.opcode == OpSplit &&
-            head[pair[k].patch].instr.role == RoleOwner &&
-            head[pair[k].patch].instr.patch_a == pair[k].patch &&
-            pair_of(head[pair[k].patch].instr.link_west, head[pair[k].patch].instr.tag) ==
-            pair_t'(k);
-      end
-    end
-    m_owner_heads : assume (owner_heads_ok);
-  end
-
   // Give one payload entry one instruction and one push rank, distinct
   // entries distinct ranks, and cross-instance merges of one link tag
   // distinct tag stamps, as the push counters do

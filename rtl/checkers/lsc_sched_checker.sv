@@ -323,22 +323,6 @@ module lsc_sched_checker
 `endif
   end
 
-  // Only its split waits on the patch of an owner's running merge, as the
-  // grant proof assumes
-  for (genvar k = 0; k < NumPairs; k++) begin : g_owner_head
-    head_t owner_head;
-    assign owner_head = head[pair[k].patch];
-
-    a_owner_head :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pair[k].role == RoleOwner && pair[k].step == PairRunning && head_valid[pair[k].patch]
-        |-> owner_head.instr.opcode == OpSplit && owner_head.instr.role == RoleOwner &&
-        owner_head.instr.patch_a == pair[k].patch &&
-        pair_of(
-        owner_head.instr.link_west, owner_head.instr.tag
-    ) == pair_t'(k));
-  end
-
   // Mask buffer takes one beat per cycle and never overflows
   a_buffer_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_start && asked_valid));
