@@ -376,12 +376,13 @@ boundary that follows like the partner's split.
 
 When no split instruction for that merge is queued, the patch queue is empty,
 because the push refuses every other instruction on the patch until the split
-comes. The request unit then raises the merge's own split in the patch's
-request slot, ranked ahead of every queued request. It needs a commit entry
-like any split but has no ID to commit, so it claims no entry of the commit
-unit. The grant unit keeps its place instead: every entry count of the final
-stage is raised by the number of own splits whose context is not yet done,
-counting a context done in the phase-0 cycle as free.
+comes. The request unit then raises the merge's own split from its pairing,
+ranked ahead of every queued request, and the own splits of several pairings
+in link and tag order. It needs a commit entry like any split but has no ID
+to commit, so it claims no entry of the commit unit. The grant unit keeps its
+place instead: every entry count of the final stage is raised by the number of
+own splits whose context is not yet done, counting a context done in the
+phase-0 cycle as free.
 
 The grant works out ahead of the phase-0 cycle, for every possible number of
 older late takers, whether a request still finds a free entry and which entry
