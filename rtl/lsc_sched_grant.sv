@@ -113,6 +113,8 @@ module lsc_sched_grant
   logic    [  NumPairs-1:0] grant_own;
   logic    [  NumPairs-1:0] own_sure;
   logic    [ CountBits-1:0] own_before    [  NumPairs];
+  logic    [ CountBits-1:0] older_take    [NumPatches];
+  logic    [ CountBits-1:0] held_q;
   logic    [    NumCtx : 0] own_room      [  NumPairs];
   logic    [  NumPairs-1:0] own_held;
   logic    [  NumPairs-1:0] own_freed;
@@ -179,7 +181,7 @@ module lsc_sched_grant
       .start_merge    (start_merge),
       .start_split    (start_split),
       .grant_split    (grant_split),
-      .grant_own      (grant_own),
+      .own_sure       (own_sure),
       .grant_id       (grant_id),
       .grant_entry    (grant_entry),
       .hello          (hello),
@@ -232,22 +234,26 @@ module lsc_sched_grant
       .older_late   (older_late),
       .own_sure     (own_sure),
       .own_before   (own_before),
+      .older_take   (older_take),
+      .held_entries (held_count),
       .retire_req   (retire_req),
       .retire_commit(retire_commit),
       .retire_id    (retire_id)
   );
 
-  // Count the entries that own splits hold. An own split takes no entry of
+  // Find the entries that own splits hold. An own split takes no entry of
   // the commit unit, because it has no ID to commit, so its place is kept
   // here until its context is done, and one done in this cycle is free.
   always_comb begin
-    held_count = '0;
     own_ctx = '0;
+    held_count = '0;
     for (int k = 0; k < NumPairs; k++) begin
       own_freed[k] = own_held[k] && ctx_done[pair[k].ctx];
-      held_count += CountBits'(own_held[k]);
       if (own_held[k]) begin
         own_ctx[pair[k].ctx] = 1'b1;
+      end
+      if (own_held[k] && !own_freed[k] && pair[k].step == PairSplit) begin
+        held_count += 1'b1;
       end
     end
   end
@@ -261,11 +267,15 @@ module lsc_sched_grant
     end
   end
 
-  // Hold the place of every granted own split
+  // Hold the place of every granted own split. The count is registered,
+  // because own splits are granted only at phase 0 and the count is read
+  // only there.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       own_held <= '0;
+      held_q   <= '0;
     end else begin
+      held_q <= held_count;
       for (int k = 0; k < NumPairs; k++) begin
         if (grant_split[k] && grant_own[k]) begin
           own_held[k] <= 1'b1;
@@ -286,20 +296,20 @@ module lsc_sched_grant
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       for (int n = 0; n <= NumCtx; n++) begin
-        logic [CountBits-1:0] slot;
-        slot = older_sure[i] + CountBits'(n);
+        logic [    PortW-1:0] slot;
+        logic [CountBits-1:0] taken;
+        slot  = PortW'(older_sure[i] + CountBits'(n));
+        taken = older_take[i] + CountBits'(n);
         for (int r = 0; r <= NumCtx; r++) begin
-          logic [RoomW-1:0] taken;
-          taken = RoomW'(slot) + RoomW'(held_count);
-          room[i][n][r] = taken < RoomW'(alloc.free_count) + RoomW'(r);
+          room[i][n][r] = RoomW'(taken) < RoomW'(alloc.free_count) + RoomW'(r);
         end
-        port_entry[i][n] = alloc.free_idx[slot[PortW-1:0]];
+        port_entry[i][n] = alloc.free_idx[slot];
       end
     end
     for (int k = 0; k < NumPairs; k++) begin
       for (int r = 0; r <= NumCtx; r++) begin
         logic [RoomW-1:0] taken;
-        taken = RoomW'(own_before[k]) + RoomW'(held_count);
+        taken = RoomW'(own_before[k]) + RoomW'(held_q);
         own_room[k][r] = taken < RoomW'(alloc.free_count) + RoomW'(r);
       end
     end

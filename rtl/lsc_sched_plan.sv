@@ -25,7 +25,7 @@ module lsc_sched_plan
     input  logic           [  NumPairs-1:0] start_merge,
     input  logic           [  NumPairs-1:0] start_split,
     input  logic           [  NumPairs-1:0] grant_split,
-    input  logic           [  NumPairs-1:0] grant_own,
+    input  logic           [  NumPairs-1:0] own_sure,
     input  op_id_t                          grant_id       [  NumPairs],
     input  entry_t                          grant_entry    [  NumPairs],
     input  logic           [  NumLinks-1:0] hello,
@@ -120,8 +120,9 @@ module lsc_sched_plan
         };
       end
 
-      // A broken owner's own split has no ID, so it has no entry and no parity
-      with_id = owner && !(grant_split[k] && grant_own[k]);
+      // A broken owner's own split has no ID, so it has no entry and no parity.
+      // No other split of its pairing can request while it does.
+      with_id = owner && !own_sure[k];
       if (start_split[k] || grant_split[k]) begin
         xsplit[x] = 1'b1;
         ctx_xsplit[c] = 1'b1;

@@ -45,6 +45,8 @@ module lsc_sched_request
     // Own splits of broken owner merges, ranked ahead of every request
     output logic     [  NumPairs-1:0] own_sure,
     output logic     [           3:0] own_before   [  NumPairs],
+    output logic     [           3:0] older_take   [NumPatches],
+    input  logic     [           3:0] held_entries,
     output logic     [NumPatches-1:0] take_sel     [    NumCtx],
     output logic     [NumPatches-1:0] split_sel    [    NumCtx],
     // Heads to retire
@@ -82,6 +84,7 @@ module lsc_sched_request
 
   logic   [  NumPairs-1:0] own_next;
   count_t                  own_count_by [NumWithdraw];
+  count_t                  older_take_by[ NumPatches] [NumWithdraw];
 
   // Decode the heads
   always_comb begin
@@ -212,14 +215,15 @@ module lsc_sched_request
 
   // Raise the split of an owner's merge that a HELLO broke when no split is
   // queued for it. The patch queue is then empty, because the push refuses
-  // every other instruction on the patch until the split comes.
+  // every other instruction on the patch until the split comes. A merged
+  // patch is never held for a conditional, so the hold is not checked.
   always_comb begin
     for (int k = 0; k < NumPairs; k++) begin
       patch_t p;
       p = pair[k].patch;
       own_next[k] = pair[k].role == RoleOwner && pair[k].step == PairRunning &&
           (pair[k].broken || hello[k/NumLinkTags]) && !valid_q[p] &&
-          !(held[p] && !release_patch[p]) && enable_next[p];
+          enable_next[p];
     end
   end
 
@@ -261,8 +265,9 @@ module lsc_sched_request
     end
   end
 
-  // Count the older entry candidates of every request, and select the request
-  // that may start or split each context
+  // Count the older entry candidates of every request, for its entry port,
+  // and with the held entries and the own splits ahead of it, for its room.
+  // Select the request that may start or split each context.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sure <= '0;
@@ -270,6 +275,7 @@ module lsc_sched_request
       for (int i = 0; i < NumPatches; i++) begin
         for (int m = 0; m < NumWithdraw; m++) begin
           older_sure_by[i][m] <= '0;
+          older_take_by[i][m] <= '0;
           older_late_by[i][m] <= '0;
         end
       end
@@ -284,15 +290,18 @@ module lsc_sched_request
         // Count once for every set of links that a HELLO may withdraw
         for (int m = 0; m < NumWithdraw; m++) begin
           count_t sure_count;
+          count_t take_count;
           logic [NumCtx-1:0] late_ctx;
           logic [NumLinks-1:0] withdraw;
           withdraw   = NumLinks'(m);
-          sure_count = own_count_by[m];
+          sure_count = '0;
+          take_count = held_entries + own_count_by[m];
           late_ctx   = '0;
           for (int j = 0; j < NumPatches; j++) begin
             if (j != i && older[j][i] && !(linked[j] && withdraw[instr[j].link_west])) begin
               if (cand_sure[j]) begin
                 sure_count += 1'b1;
+                take_count += 1'b1;
               end
               if (cand_late[j]) begin
                 late_ctx[instr[j].ctx] = 1'b1;
@@ -300,6 +309,7 @@ module lsc_sched_request
             end
           end
           older_sure_by[i][m] <= sure_count;
+          older_take_by[i][m] <= take_count;
           older_late_by[i][m] <= late_ctx;
         end
       end
@@ -322,6 +332,7 @@ module lsc_sched_request
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       older_sure[i] = older_sure_by[i][hello];
+      older_take[i] = older_take_by[i][hello];
       older_late[i] = older_late_by[i][hello];
     end
   end
