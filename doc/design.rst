@@ -379,10 +379,13 @@ because the push refuses every other instruction on the patch until the split
 comes. The request unit then raises the merge's own split from its pairing,
 ranked ahead of every queued request, and the own splits of several pairings
 in link and tag order. It needs a commit entry like any split but has no ID
-to commit, so it claims no entry of the commit unit. The grant unit keeps its
-place instead: every entry count of the final stage is raised by the number of
-own splits whose context is not yet done, counting a context done in the
-phase-0 cycle as free.
+to commit, so it claims no entry of the commit unit. The scheduler keeps its
+place instead until its context is done. The request unit registers for every
+request a second count of older entry takers, which also holds the own splits
+of the decision and the places still kept, and the final stage compares that
+count with the free entries, counting a place whose context is done in the
+phase-0 cycle as free. The first count still selects the entry that the
+request takes.
 
 The grant works out ahead of the phase-0 cycle, for every possible number of
 older late takers, whether a request still finds a free entry and which entry
