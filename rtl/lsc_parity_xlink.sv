@@ -234,7 +234,8 @@ module lsc_parity_xlink
       missing[c] = !rep_in[c];
 
       settle_par[c] = head_owned && slot_has_id[c][head[c]] && slot_partial[c][head[c]]
-          && !par_sent[c] && own_in[c] && (rep_in[c] || settle[c]);
+          && !par_sent[c] && own_in[c]
+          && (rep_in[c] || settle[c]);
       settle_value[c] = own_par[c] ^ (rep_in[c] && rep_par[c]);
       settle_erased[c] = own_era[c] || missing[c] || rep_era[c];
       settle_era[c] = settle[c] && slot_has_id[c][head[c]] && settle_erased[c];
