@@ -519,6 +519,12 @@ Further link cases
        next phase 0 with no split instruction, end the merge's active rounds
        with the round before, and commit the merge as unreliable when the
        reference model predicts.
+   * - ``link_ready_freed_context``
+     - With ``DEADLINE`` at 60 on both blocks, dut_b measures on context 0,
+       whose parity closes in phase 63 of the next round, and a partner
+       merge on context 0 waits behind it on a free patch. The partner must
+       reserve the context and send READY at the phase 0 that follows, two
+       rounds after the measure's round.
    * - ``link_parity_report_late``
      - The partner's report of the merge's parity round, then of the split
        round, arrives one cycle after the link timeout. The owner must settle

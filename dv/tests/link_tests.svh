@@ -2393,6 +2393,50 @@ task automatic link_broken_merge_no_split_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// READY for a context that frees in the phase-0 cycle
+//--------------------------------------------------------------------------
+
+// With DEADLINE 60 on both blocks, dut_b measures on context 0, so the
+// measure's parity closes in phase 63 of the round after it and the context
+// is done in the phase-0 cycle that follows. dut_b's partner merge on that
+// context waits on a free patch meanwhile. It must reserve the context at
+// that phase 0 and send READY there, as a local merge would be granted the
+// context.
+task automatic link_ready_freed_context_test();
+  int measure_round, ready_round;
+  longint ready;
+  link_start(60, 60);
+  push(1, instr_measure(1, 0, 0, 90, 1, PauliI));
+  intend(1, 90, 1'b0, 0, 1'b0, 1'b0, 1, 1);
+  wait_action(1, 1, ActMeasureZ, number_at(1, cycle), 4, measure_round);
+  if (measure_round < 0) begin
+    fail("the measure on context 0 never ran");
+    return;
+  end
+  link_note($sformatf("dut_b measures on context 0 in round %0d", measure_round));
+
+  // Partner merge on the measure's context, pushed in the measure's round
+  wait_number(1, measure_round, 8);
+  push_cross(1, OpMergeZz, 0, 0, 201, RolePartner, 0);
+  push_cross(1, OpSplit, 0, 0, 202, RolePartner, 0);
+  wait_wire(1, KindReady, 0, cycle_at(1, measure_round, 0), 4, "READY of dut_b", ready);
+  if (ready < 0) return;
+  ready_round = number_at(1, ready);
+  if (ready_round != measure_round + 2)
+    fail($sformatf("READY left in round %0d, expected %0d", ready_round, measure_round + 2));
+
+  // Let the owner take the pairing, and drain
+  push_cross(0, OpMergeZz, 0, 0, 1, RoleOwner, 0);
+  push_cross(0, OpSplit, 0, 0, 2, RoleOwner, 0);
+  expect_commit(1, 90, 0, 20, "measure");
+  expect_commit(0, 1, 0, 20, "merge");
+  expect_commit(0, 2, 0, 20, "split");
+  expect_link_errors(0, 0, 0, "at the end");
+  expect_link_errors(1, 0, 0, "at the end");
+  link_wrap_up();
+endtask
+
 // Dispatch
 `LSC_TEST("link_late_partner_round", link_late_partner_round_test();)
 `LSC_TEST("link_stale_ready", link_stale_ready_test();)
@@ -2425,3 +2469,4 @@ endtask
 `LSC_TEST("link_timeouts_one_cycle", link_timeouts_one_cycle_test();)
 `LSC_TEST("link_errors_both_links", link_errors_both_links_test();)
 `LSC_TEST("link_broken_merge_no_split", link_broken_merge_no_split_test();)
+`LSC_TEST("link_ready_freed_context", link_ready_freed_context_test();)
