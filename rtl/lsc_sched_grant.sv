@@ -61,6 +61,7 @@ module lsc_sched_grant
 
   localparam int unsigned PortW = $clog2(NumCtx);
   localparam int unsigned CountBits = 4;
+  localparam int unsigned RoomW = EntryW + 2;
 
   // Patch views for the requests
   logic    [NumPatches-1:0] free;
@@ -91,7 +92,7 @@ module lsc_sched_grant
   // Phase-0 grant
   logic    [ CountBits-1:0] port          [NumPatches];
   logic    [    NumCtx-1:0] late_free     [NumPatches];
-  logic    [    NumCtx : 0] room          [NumPatches];
+  logic    [    NumCtx : 0] room          [NumPatches] [NumCtx+1];
   entry_t                   port_entry    [NumPatches] [NumCtx+1];
   logic    [    NumCtx : 0] late_count    [NumPatches];
   logic    [NumPatches-1:0] entry_ok;
@@ -106,6 +107,20 @@ module lsc_sched_grant
   logic    [NumPatches-1:0] grant_link;
   logic    [NumPatches-1:0] start;
   logic    [NumPatches-1:0] xpop;
+
+  // Own splits of broken owner merges, each holding an entry's place until
+  // its split round settles, and how many do so at this phase 0
+  logic    [  NumPairs-1:0] grant_own;
+  logic    [  NumPairs-1:0] own_sure;
+  logic    [ CountBits-1:0] own_before    [  NumPairs];
+  logic    [ CountBits-1:0] older_take    [NumPatches];
+  logic    [ CountBits-1:0] held_q;
+  logic    [    NumCtx : 0] own_room      [  NumPairs];
+  logic    [  NumPairs-1:0] own_held;
+  logic    [  NumPairs-1:0] own_freed;
+  logic    [    NumCtx-1:0] own_ctx;
+  logic    [ CountBits-1:0] held_count;
+  logic    [    NumCtx : 0] freed_count;
 
   // Starts promised by the pairings
   logic    [NumPatches-1:0] xmerge;
@@ -166,6 +181,7 @@ module lsc_sched_grant
       .start_merge    (start_merge),
       .start_split    (start_split),
       .grant_split    (grant_split),
+      .own_sure       (own_sure),
       .grant_id       (grant_id),
       .grant_entry    (grant_entry),
       .hello          (hello),
@@ -216,22 +232,85 @@ module lsc_sched_grant
       .take_sel     (take_sel),
       .split_sel    (split_sel),
       .older_late   (older_late),
+      .own_sure     (own_sure),
+      .own_before   (own_before),
+      .older_take   (older_take),
+      .held_entries (held_count),
       .retire_req   (retire_req),
       .retire_commit(retire_commit),
       .retire_id    (retire_id)
   );
 
+  // Find the entries that own splits hold. An own split takes no entry of
+  // the commit unit, because it has no ID to commit, so its place is kept
+  // here until its context is done, and one done in this cycle is free.
+  always_comb begin
+    own_ctx = '0;
+    held_count = '0;
+    for (int k = 0; k < NumPairs; k++) begin
+      own_freed[k] = own_held[k] && ctx_done[pair[k].ctx];
+      if (own_held[k]) begin
+        own_ctx[pair[k].ctx] = 1'b1;
+      end
+      if (own_held[k] && !own_freed[k] && pair[k].step == PairSplit) begin
+        held_count += 1'b1;
+      end
+    end
+  end
+
+  // Count the held entries freed in this cycle, one-hot
+  always_comb begin
+    logic [CountBits-1:0] count;
+    count = CountBits'($countones(own_ctx & ctx_done));
+    for (int r = 0; r <= NumCtx; r++) begin
+      freed_count[r] = count == CountBits'(r);
+    end
+  end
+
+  // Hold the place of every granted own split. The count is registered,
+  // because own splits are granted only at phase 0 and the count is read
+  // only there.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_held <= '0;
+      held_q   <= '0;
+    end else begin
+      held_q <= held_count;
+      for (int k = 0; k < NumPairs; k++) begin
+        if (grant_split[k] && grant_own[k]) begin
+          own_held[k] <= 1'b1;
+        end else if (own_freed[k] || pair[k].step != PairSplit) begin
+          own_held[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Work out, from registers alone, whether each request still finds a free
-  // entry and which entry it takes for every number of older late takers.
-  // Only the count of late takers whose context is free now then selects
-  // among them, which keeps the adder and the compare off the phase-0 path.
+  // entry and which entry it takes for every number of older late takers,
+  // and for every number of held entries freed. Only the counts of late
+  // takers whose context is free now and of held entries freed now then
+  // select among them, which keeps the adders and the compare off the
+  // phase-0 path. The held entries and the own splits count ahead of every
+  // request.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       for (int n = 0; n <= NumCtx; n++) begin
-        logic [CountBits-1:0] slot;
-        slot = older_sure[i] + CountBits'(n);
-        room[i][n] = (EntryW + 1)'(slot) < alloc.free_count;
-        port_entry[i][n] = alloc.free_idx[slot[PortW-1:0]];
+        logic [    PortW-1:0] slot;
+        logic [CountBits-1:0] taken;
+        slot  = PortW'(older_sure[i] + CountBits'(n));
+        taken = older_take[i] + CountBits'(n);
+        for (int r = 0; r <= NumCtx; r++) begin
+          room[i][n][r] = RoomW'(taken) < RoomW'(alloc.free_count) + RoomW'(r);
+        end
+        port_entry[i][n] = alloc.free_idx[slot];
+      end
+    end
+    for (int k = 0; k < NumPairs; k++) begin
+      for (int r = 0; r <= NumCtx; r++) begin
+        logic [RoomW-1:0] taken;
+        taken = RoomW'(own_before[k]) + RoomW'(held_q);
+        own_room[k][r] = taken < RoomW'(alloc.free_count) + RoomW'(r);
       end
     end
   end
@@ -256,7 +335,10 @@ module lsc_sched_grant
     for (int i = 0; i < NumPatches; i++) begin
       logic ok;
       logic masked;
-      entry_ok[i]  = |(room[i] & late_count[i]);
+      entry_ok[i] = 1'b0;
+      for (int n = 0; n <= NumCtx; n++) begin
+        entry_ok[i] |= late_count[i][n] && |(room[i][n] & freed_count);
+      end
       grant_idx[i] = '0;
       for (int n = 0; n <= NumCtx; n++) begin
         if (late_count[i][n]) begin
@@ -265,27 +347,27 @@ module lsc_sched_grant
       end
       masked = linked[i] && hello[instr[i].link_west];
       ok = (sure[i] || (late[i] && ctx_free[instr[i].ctx])) && !masked;
-      // A cross-instance request counts only the older late candidates whose
-      // context is free in this cycle, as a local request does.
-      grant_link[i] = boundary && linked[i] && sure[i] && !hello[instr[i].link_west] &&
-          (!needs_entry[i] || entry_ok[i]);
-      grant[i] = linked[i] ? grant_link[i] : boundary && ok && (!needs_entry[i] || entry_ok[i]);
+      grant[i] = boundary && ok && (!needs_entry[i] || entry_ok[i]);
+      grant_link[i] = grant[i] && linked[i];
       grant_local[i] = grant[i] && !linked[i];
     end
   end
 
   // Hand linked-instance grants to the pairings. At most one request per
   // pairing is a candidate, so the fields are ORed from the candidate and
-  // only the strobes wait for the grant.
+  // only the strobes wait for the grant. The own split of a broken owner
+  // merge is granted from its pairing, and its fields are the pairing's.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
-      link_cand[i] = linked[i] && sure[i];
+      link_cand[i] = linked[i] && (sure[i] || late[i]);
     end
     for (int k = 0; k < NumPairs; k++) begin
       grant_reserve[k] = 1'b0;
       grant_go[k] = 1'b0;
       grant_split_go[k] = 1'b0;
-      grant_split[k] = 1'b0;
+      grant_own[k] = boundary && own_sure[k] && !hello[k/NumLinkTags] &&
+          |(own_room[k] & freed_count);
+      grant_split[k] = grant_own[k];
       grant_patch[k] = '0;
       grant_ctx[k] = '0;
       grant_xx[k] = 1'b0;
@@ -330,8 +412,8 @@ module lsc_sched_grant
   end
 
   // Count takers leaving the queue for the order rule. A cross-instance
-  // request leaves on its own grant, which comes from the short link terms,
-  // and a local one when its first patch starts.
+  // request leaves on its own grant, and a local one when its first patch
+  // starts.
   always_comb begin
     leave_ctx   = '0;
     leave_cross = '0;

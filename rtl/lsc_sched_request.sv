@@ -42,6 +42,11 @@ module lsc_sched_request
     output logic     [NumPatches-1:0] late,
     output logic     [           3:0] older_sure   [NumPatches],
     output logic     [    NumCtx-1:0] older_late   [NumPatches],
+    // Own splits of broken owner merges, ranked ahead of every request
+    output logic     [  NumPairs-1:0] own_sure,
+    output logic     [           3:0] own_before   [  NumPairs],
+    output logic     [           3:0] older_take   [NumPatches],
+    input  logic     [           3:0] held_entries,
     output logic     [NumPatches-1:0] take_sel     [    NumCtx],
     output logic     [NumPatches-1:0] split_sel    [    NumCtx],
     // Heads to retire
@@ -62,8 +67,8 @@ module lsc_sched_request
   logic   [NumPatches-1:0] split_owner;
   logic   [NumPatches-1:0] broken_split;
   logic   [NumPatches-1:0] valid_q;
-  logic   [NumPatches-1:0] older        [NumPatches];
-  logic   [NumPatches-1:0] claim_before [NumPatches];
+  logic   [NumPatches-1:0] older        [ NumPatches];
+  logic   [NumPatches-1:0] claim_before [ NumPatches];
 
   logic   [NumPatches-1:0] request;
   logic   [NumPatches-1:0] older_claim;
@@ -72,8 +77,14 @@ module lsc_sched_request
   logic   [NumPatches-1:0] sure_next;
   logic   [NumPatches-1:0] late_next;
 
-  // Older entry counts for each set of links withdrawn by a HELLO at phase 0
-  count_t                  older_sure_by[NumPatches] [NumWithdraw];
+  // Older entry counts and late contexts for each set of links withdrawn by
+  // a HELLO at phase 0
+  count_t                  older_sure_by[ NumPatches] [NumWithdraw];
+  logic   [    NumCtx-1:0] older_late_by[ NumPatches] [NumWithdraw];
+
+  logic   [  NumPairs-1:0] own_next;
+  count_t                  own_count_by [NumWithdraw];
+  count_t                  older_take_by[ NumPatches] [NumWithdraw];
 
   // Decode the heads
   always_comb begin
@@ -150,7 +161,9 @@ module lsc_sched_request
         needs_ctx[p] <= takes_ctx(head[p].instr.opcode);
         needs_entry[p] <= (takes_ctx(
             head[p].instr.opcode
-        ) || head[p].instr.opcode == OpSplit) && head[p].instr.role != RolePartner;
+        ) || head[p].instr.opcode == OpSplit) && !(is_cross(
+            head[p].instr.opcode, head[p].instr.role
+        ) && head[p].instr.role == RolePartner);
         kind_reserve[p] <= head_here && is_cross(
             head[p].instr.opcode, head[p].instr.role
         ) && head[p].instr.opcode != OpSplit && head[p].instr.role == RolePartner && in_order &&
@@ -200,8 +213,45 @@ module lsc_sched_request
     end
   end
 
+  // Raise the split of an owner's merge that a HELLO broke when no split is
+  // queued for it. The patch queue is then empty, because the push refuses
+  // every other instruction on the patch until the split comes. A merged
+  // patch is never held for a conditional, so the hold is not checked.
+  always_comb begin
+    for (int k = 0; k < NumPairs; k++) begin
+      patch_t p;
+      p = pair[k].patch;
+      own_next[k] = pair[k].role == RoleOwner && pair[k].step == PairRunning &&
+          (pair[k].broken || hello[k/NumLinkTags]) && !valid_q[p] &&
+          enable_next[p];
+    end
+  end
+
+  // Count the own splits for every set of links that a HELLO at phase 0 may
+  // withdraw
+  always_comb begin
+    for (int m = 0; m < NumWithdraw; m++) begin
+      logic [NumLinks-1:0] withdraw;
+      withdraw = NumLinks'(m);
+      own_count_by[m] = '0;
+      for (int k = 0; k < NumPairs; k++) begin
+        if (own_next[k] && !withdraw[k/NumLinkTags]) begin
+          own_count_by[m] += 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_sure <= '0;
+    end else begin
+      own_sure <= own_next;
+    end
+  end
+
   // Claim contexts oldest first. A context that is still busy may free up in
-  // the phase-0 cycle, so a local request for it is kept as a late candidate.
+  // the phase-0 cycle, so a request for it is kept as a late candidate.
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       older_claim[i] = 1'b0;
@@ -209,15 +259,15 @@ module lsc_sched_request
         older_claim[i] |= request[j] && claim_before[j][i];
       end
       sure_next[i] = request[i] && (!needs_ctx[i] || (!older_claim[i] && ctx_free[instr[i].ctx]));
-      late_next[i] = request[i] && needs_ctx[i] && !linked[i] && !older_claim[i] &&
-          !ctx_free[instr[i].ctx];
+      late_next[i] = request[i] && needs_ctx[i] && !older_claim[i] && !ctx_free[instr[i].ctx];
       cand_sure[i] = sure_next[i] && needs_entry[i];
       cand_late[i] = late_next[i] && needs_entry[i];
     end
   end
 
-  // Count the older entry candidates of every request, and select the request
-  // that may start or split each context
+  // Count the older entry candidates of every request, for its entry port,
+  // and with the held entries and the own splits ahead of it, for its room.
+  // Select the request that may start or split each context.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sure <= '0;
@@ -225,8 +275,9 @@ module lsc_sched_request
       for (int i = 0; i < NumPatches; i++) begin
         for (int m = 0; m < NumWithdraw; m++) begin
           older_sure_by[i][m] <= '0;
+          older_take_by[i][m] <= '0;
+          older_late_by[i][m] <= '0;
         end
-        older_late[i] <= '0;
       end
       for (int c = 0; c < NumCtx; c++) begin
         take_sel[c]  <= '0;
@@ -236,30 +287,30 @@ module lsc_sched_request
       sure <= sure_next;
       late <= late_next;
       for (int i = 0; i < NumPatches; i++) begin
-        logic [NumCtx-1:0] late_ctx;
-        late_ctx = '0;
-        for (int j = 0; j < NumPatches; j++) begin
-          if (j != i && older[j][i]) begin
-            if (cand_late[j]) begin
-              late_ctx[instr[j].ctx] = 1'b1;
-            end
-          end
-        end
-        older_late[i] <= late_ctx;
-
         // Count once for every set of links that a HELLO may withdraw
         for (int m = 0; m < NumWithdraw; m++) begin
           count_t sure_count;
+          count_t take_count;
+          logic [NumCtx-1:0] late_ctx;
           logic [NumLinks-1:0] withdraw;
           withdraw   = NumLinks'(m);
           sure_count = '0;
+          take_count = held_entries + own_count_by[m];
+          late_ctx   = '0;
           for (int j = 0; j < NumPatches; j++) begin
-            if (j != i && older[j][i] && cand_sure[j] &&
-                !(linked[j] && withdraw[instr[j].link_west])) begin
-              sure_count += 1'b1;
+            if (j != i && older[j][i] && !(linked[j] && withdraw[instr[j].link_west])) begin
+              if (cand_sure[j]) begin
+                sure_count += 1'b1;
+                take_count += 1'b1;
+              end
+              if (cand_late[j]) begin
+                late_ctx[instr[j].ctx] = 1'b1;
+              end
             end
           end
           older_sure_by[i][m] <= sure_count;
+          older_take_by[i][m] <= take_count;
+          older_late_by[i][m] <= late_ctx;
         end
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -281,6 +332,23 @@ module lsc_sched_request
   always_comb begin
     for (int i = 0; i < NumPatches; i++) begin
       older_sure[i] = older_sure_by[i][hello];
+      older_take[i] = older_take_by[i][hello];
+      older_late[i] = older_late_by[i][hello];
+    end
+  end
+
+  // Count the own splits ahead of each own split. One that a HELLO withdraws
+  // at phase 0 still counts here, because only the local requests behind a
+  // withdrawn request are owed its entry, and this keeps the count off the
+  // phase-0 path.
+  always_comb begin
+    for (int k = 0; k < NumPairs; k++) begin
+      own_before[k] = '0;
+      for (int j = 0; j < k; j++) begin
+        if (own_sure[j]) begin
+          own_before[k] += 1'b1;
+        end
+      end
     end
   end
 
