@@ -670,11 +670,9 @@ package lsc_model_pkg;
       commits_this_cycle = 0;
 
       // Reset and the first cycle after it
-      // Outputs are checked from the second cycle of reset on, because a
-      // synchronous reset acts at the edge that ends its first cycle.
       if (sample.rst_n !== 1'b1) begin
-        if (in_reset) check_quiet_outputs(sample, "in reset");
-        else reset_state();
+        check_quiet_outputs(sample, in_reset ? "in reset" : "in the first cycle of reset");
+        if (!in_reset) reset_state();
         in_reset = 1'b1;
         setup_in_reset = sample.psel === 1'b1;
         reset_release = Never;

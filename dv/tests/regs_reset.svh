@@ -346,7 +346,7 @@ task automatic reset_outputs_test();
               ));
     @(negedge clk);
     low_cycle = cycle;
-    regs_quiet_from[inst] = low_cycle + 1;
+    regs_quiet_from[inst] = low_cycle;
     regs_quiet_to[inst] = low_cycle + hold;
     if (inst == 0) rst_n_a = 1'b0;
     else rst_n_b = 1'b0;
@@ -381,9 +381,9 @@ task automatic reset_outputs_test();
     wait_cycles(2);
 
     // Check when the offered transfers were taken
-    if (regs_quiet_checked[inst] != hold)
-      regs_fail($sformatf("%0d quiet cycles checked, expected %0d", regs_quiet_checked[inst], hold
-                ));
+    if (regs_quiet_checked[inst] != hold + 1)
+      regs_fail($sformatf(
+                "%0d quiet cycles checked, expected %0d", regs_quiet_checked[inst], hold + 1));
     for (int lane = 0; lane < NumReadoutLanes; lane++)
     if (regs_lane_taken[inst][lane] != release_cycle + 1)
       regs_fail($sformatf(
