@@ -2361,35 +2361,93 @@ endtask
 //--------------------------------------------------------------------------
 
 // dut_a owns a merge of length 3 and has not pushed its split. dut_b resets
-// so that dut_a decodes its HELLO in phase 52 of the round whose phase 0
-// captured the first merge round, which breaks the started merge. No split
-// can request at the phase 0 that follows, and the merge must still commit
-// as unreliable once its active rounds have settled and its final record is
-// in. A non-Pauli conditional on the merge times the commit at the issue
-// port.
-task automatic link_broken_merge_no_split_test();
+// so that dut_a decodes its HELLO in a chosen round and phase after the GO,
+// which breaks the started merge. The broken merge requests its own split at
+// the next phase 0, so patch 0 shows split in the round decided there, the
+// merge's active rounds end with the round before it, and ID 1 commits as
+// unreliable once that round has closed. A non-Pauli conditional on the
+// merge times the commit at the issue port.
+task automatic broken_no_split_case(input int pair, input int merge_id, input int after_go,
+                                    input int hello_phase, input int deadline);
   longint go, hello, merge_commit;
-  int go_round;
-  link_start();
-  push_pair(0, 0, 0, 0, 0, 0, 1, 201, 1'b0);
-  push(0, instr_cond_gate(5, 1, 0, CondIf0, 3, 8'hA1));
-  push(0, instr_cond_gate(6, 1, 0, CondIf1, 3, 8'hA2));
-  wait_wire(0, KindGo, 0, cycle, 4, "GO of dut_a", go);
+  int go_round, hello_round, split_round, last_active, commit_round, commit_phase;
+  int tag_if1, tag_if0, patch;
+  patch   = 2 * pair;
+  tag_if1 = 8'hA0 + 2 * merge_id;
+  tag_if0 = tag_if1 + 1;
+  push_pair(0, pair, patch, pair, patch, pair, merge_id, 200 + merge_id, 1'b0);
+  push(0, instr_cond_gate(5, merge_id, 0, CondIf0, 3, tag_if0));
+  push(0, instr_cond_gate(6, merge_id, 0, CondIf1, 3, tag_if1));
+  wait_wire(0, KindGo, pair, cycle, 4, "GO of dut_a", go);
   if (go < 0) return;
   go_round = number_at(0, go);
 
-  // Merge round 1 is the round after next
-  hello = cycle_at(0, go_round + 1, 52);
-  link_note($sformatf("dut_a decodes the HELLO in cycle %0d, before merge round 1", hello));
-  reset_window(1, hello - 40, hello - 2);
-  expect_commit(0, 1, 1, 12, "broken merge with no split");
-  wait_cycles(8);
-  merge_commit = commit_before_issue(0, 8'hA1);
-  if (merge_commit < 0) merge_commit = commit_before_issue(0, 8'hA2);
-  link_note($sformatf("the broken merge committed at the edge ending cycle %0d", merge_commit));
+  // Merge rounds run from the round after next of the GO
+  hello_round = go_round + after_go;
+  split_round = hello_round + 2;
+  last_active = split_round - 1 < go_round + 4 ? split_round - 1 : go_round + 4;
+  hello = cycle_at(0, hello_round, hello_phase);
+  link_note($sformatf(
+            "dut_a decodes the HELLO in cycle %0d, phase %0d of round %0d, merge rounds from %0d",
+            hello,
+            hello_phase,
+            hello_round,
+            go_round + 2
+            ));
+  reset_window(1, hello - 12, hello - 2);
+  expect_commit(0, merge_id, 1, 12, "broken merge with no split");
+  wait_number(0, split_round + 2, 10);
+
+  // Split in the round decided at the phase 0 after the HELLO
+  for (int number = go_round + 2; number < split_round; number++)
+    expect_action(0, number, patch, ActMergeZz);
+  expect_action(0, split_round, patch, ActSplit);
+  expect_action(0, split_round + 1, patch, ActIdle);
+  if ((mask_slots(0, mask_frame_of(0, split_round)) & seam_slots(pair)) != seam_slots(pair))
+    fail($sformatf(
+         "the seam of context %0d is not in the mask of split round %0d", pair, split_round));
+  if ((mask_slots(0, mask_frame_of(0, split_round + 1)) & seam_slots(pair)) != '0)
+    fail($sformatf(
+         "the seam of context %0d is still in the mask of round %0d", pair, split_round + 1));
+
+  // The merge commits once its last active round has closed
+  merge_commit = commit_before_issue(0, tag_if1);
+  if (merge_commit < 0) merge_commit = commit_before_issue(0, tag_if0);
+  if (merge_commit < 0) begin
+    fail($sformatf("no conditional on ID %0d issued", merge_id));
+    return;
+  end
+  commit_round = number_at(0, merge_commit);
+  commit_phase = phase_at(0, merge_commit);
+  link_note($sformatf(
+            "the broken merge committed at the edge ending phase %0d of round %0d, its last active round is %0d",
+            commit_phase,
+            commit_round,
+            last_active
+            ));
+  if (commit_round != last_active + 1 || commit_phase < deadline + 3)
+    fail($sformatf(
+         "ID %0d committed in phase %0d of round %0d, expected from phase %0d of round %0d on, in that round",
+         merge_id,
+         commit_phase,
+         commit_round,
+         deadline + 3,
+         last_active + 1
+         ));
   expect_link_errors(0, 1, 1, "after the HELLO broke the merge");
   clear_link_cause(0);
-  link_restart(1, 48, 16);
+  link_restart(1, deadline, 16);
+endtask
+
+// The HELLO comes before merge round 1, in merge round 1 and in the last
+// merge round, where the split follows one merged round. Each case takes a
+// patch, context and link tag of its own, because the merge on its patch
+// stays pushed without a split.
+task automatic link_broken_merge_no_split_test();
+  link_start(30, 30, 16);
+  broken_no_split_case(0, 1, 1, 52, 30);
+  broken_no_split_case(1, 3, 2, 53, 30);
+  broken_no_split_case(2, 5, 4, 53, 30);
   link_wrap_up();
 endtask
 
