@@ -532,6 +532,7 @@ module tb;
   `include "mutant_tests.svh"
   `include "coverage_tests.svh"
   `include "retire_tests.svh"
+  `include "reset_sched_tests.svh"
 
   initial begin
 `ifdef VERILATOR

@@ -737,7 +737,7 @@ task automatic test_random_cross();
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 3000;
   max_cycles = longint'(rounds + 400) * RoundCycles;
   for (int side = 0; side < NumBlocks; side++) begin
-    configure(side, draw(side, 65536), 48, draw(side, 256));
+    configure(side, draw(side, 65536), random_deadline > 0 ? random_deadline : 48, draw(side, 256));
     for (int p = 0; p < NumPatches; p++) set_patch(side, p, 128 * p, 96, 3 + draw(side, 4), 1'b1);
     for (int c = 0; c < NumContexts; c++) set_map(side, seam_base(c), 32, c);
     swap_map(side);

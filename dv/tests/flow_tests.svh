@@ -1367,6 +1367,9 @@ endfunction
 
 bit random_gates = 1'b1;
 
+// DEADLINE of the random tests, drawn when 0
+int random_deadline = 0;
+
 task automatic push_random(input int side);
   int choice, p, q, id, id0, id1;
   choice = draw(side, 100);
@@ -1465,7 +1468,11 @@ task automatic test_random(input int default_rounds);
   if (!$value$plusargs("rounds=%d", random_rounds)) random_rounds = default_rounds;
   max_cycles = longint'(random_rounds + 400) * RoundCycles + 2000;
   for (int side = 0; side < NumBlocks; side++) begin
-    configure(side, draw(side, 65536), 40 + draw(side, 13), draw(side, 256));
+    int start_round, deadline;
+    start_round = draw(side, 65536);
+    deadline = 40 + draw(side, 13);
+    if (random_deadline > 0) deadline = random_deadline;
+    configure(side, start_round, deadline, draw(side, 256));
     full_layout(side);
     set_pressure(side, 25);
     shuffle_records[side] = 1'b1;
