@@ -61,15 +61,19 @@ Features and tests
      - ``regs_shadow``, ``patch_table``, ``late_frame_table``
    * - Map window layout and map swap
      - ``regs_map_window``, ``map_swap``, ``regs_irq``, ``late_frame_swap``
-   * - Reset: APB access as reset ends, quiet outputs, transfers offered in
-       reset, one instance reset under traffic, start from a random state
+   * - Reset: APB access as reset ends, quiet outputs from the cycle in
+       which ``rst_n`` falls, transfers offered in reset, one instance reset
+       under traffic, an access on every input port in the first cycle after
+       reset, start from a random state
      - ``reset_first_access``, ``reset_apb_held``, ``reset_outputs``,
-       ``reset_mid_traffic``, ``reset_random_start``
+       ``reset_first_cycle``, ``reset_mid_traffic``, ``reset_random_start``
    * - Round cadence, sync start and misplaced ``round_sync``
      - ``sync_pulse``, ``regs_irq``, ``round_wrap``
    * - Grants, merge and split, measure, rotation and idle instructions
      - ``merge_zz``, ``merge_xx``, ``seam_after_split``, ``grant_limits``,
        ``split_holds``, ``measure``, ``idle_counts``
+   * - Fields that the encoding does not list for an opcode are ignored
+     - ``unlisted_fields``
    * - Mask stream, late and skipped frames
      - ``mask_late``, ``late_frame_table``, ``late_frame_swap``, every test
        through the model
@@ -91,7 +95,7 @@ Features and tests
        ``two_id_conds``
    * - Backpressure and long random runs
      - ``merge_zz_pressure``, ``merge_xx_pressure``, ``random_rounds``,
-       ``random_pauli``
+       ``random_pauli``, ``random_rounds_d60``
 
 Neighbor link
 =============
@@ -446,6 +450,8 @@ arming that the interface specification permits, and no more.
        minutes beside another run on a heavily loaded machine, measured with
        ``make build/sim/runs/random_cross.1.result``. ``+rounds=N`` sets
        another length.
+   * - ``random_cross_d60``
+     - ``random_cross`` with ``DEADLINE`` at 60 on both blocks, seed 1.
    * - ``cross_issue_latency``
      - Target (a). Every patch covers 128 slots, so every lane is busy. Context
        0 merges and splits locally, contexts 1 to 3 hold long merges across
@@ -508,12 +514,29 @@ Further link cases
        broken merge is still decided at the next phase 0, so the owner merges
        in two rounds and splits in the third.
    * - ``link_broken_merge_no_split``
-     - dut_a owns a merge of length 3 whose split is not pushed, and the
-       HELLO of dut_b breaks it in phase 52 of the round whose phase 0
-       captured its first merge round. The merge must commit as unreliable,
-       and the reference model predicts when. It is a known issue, because
-       the interface does not give the end of the active rounds in this case
-       and the model and the design take different rounds.
+     - dut_a owns a merge of length 3 whose split is not pushed, with
+       ``DEADLINE`` at 30, and the HELLO of dut_b breaks it in phase 52 of the
+       round whose phase 0 captured its first merge round, then in phase 53
+       of merge round 1, then in phase 53 of the last merge round. The patch
+       must show split in the round decided at the next phase 0, merge
+       before it, and idle with the seam out of the mask after it. The merge
+       must commit as unreliable in the round after its last active round,
+       which is the round before the split or merge round 3 if that comes
+       first, timed by a non-Pauli conditional at the issue port.
+   * - ``link_late_partner_ready``
+     - Two linked blocks at ``DEADLINE`` 60. dut_b's partner merge heads its
+       queue on a free patch while a local split on its context closes in
+       phase 63. It must reserve the context at the next phase 0 and send
+       READY in phase 1 of that round.
+   * - ``link_late_owner_go``
+     - The same with dut_a's owner merge, whose partner's READY is latched.
+       It must be granted at the next phase 0 and send GO in phase 1.
+   * - ``link_settle_phase63_go``
+     - Two linked blocks at ``DEADLINE`` 57. dut_b's seam of the split round
+       of dut_a's first merge has no readout, so its erased report is decoded
+       in phase 63 and the split round settles at the edge that ends it. The
+       owner merge of another tag on the same context must send GO in phase 1
+       of the next round.
    * - ``link_parity_report_late``
      - The partner's report of the merge's parity round, then of the split
        round, arrives one cycle after the link timeout. The owner must settle
