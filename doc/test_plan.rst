@@ -451,7 +451,8 @@ arming that the interface specification permits, and no more.
        ``make build/sim/runs/random_cross.1.result``. ``+rounds=N`` sets
        another length.
    * - ``random_cross_d60``
-     - ``random_cross`` with ``DEADLINE`` at 60 on both blocks, seed 1.
+     - ``random_cross`` with ``DEADLINE`` at 60 on both blocks, seed 1,
+       1,500 rounds.
    * - ``cross_issue_latency``
      - Target (a). Every patch covers 128 slots, so every lane is busy. Context
        0 merges and splits locally, contexts 1 to 3 hold long merges across

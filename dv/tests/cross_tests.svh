@@ -732,9 +732,9 @@ task automatic push_random_local(input int side);
   end
 endtask
 
-task automatic test_random_cross();
+task automatic test_random_cross(input int default_rounds = 3000);
   int rounds;
-  if (!$value$plusargs("rounds=%d", rounds)) rounds = 3000;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = default_rounds;
   max_cycles = longint'(rounds + 400) * RoundCycles;
   for (int side = 0; side < NumBlocks; side++) begin
     configure(side, draw(side, 65536), random_deadline > 0 ? random_deadline : 48, draw(side, 256));

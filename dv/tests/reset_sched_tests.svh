@@ -28,14 +28,13 @@ task automatic reset_cut_wait(int inst, reset_cut_t cut, output bit found);
   longint limit = cycle + 20 * RoundCycles;
   found = 0;
   while (cycle < limit) begin
+    int phase;
     @(negedge clk);
+    phase = regs_phase(inst, cycle);
     if (cut.waiting) begin
       if (iss_tvalid[inst] === 1'b1 && ev_tvalid[inst] === 1'b1 && irq[inst] === 1'b1) found = 1;
-    end else if (regs_phase(
-            inst, cycle
-        ) >= cut.phase && regs_phase(
-            inst, cycle
-        ) <= 47 && mask_tvalid[inst] === 1'b1 && irq[inst] === 1'b1)
+    end else if (phase >= cut.phase && phase <= 47 && mask_tvalid[inst] === 1'b1
+                 && irq[inst] === 1'b1)
       found = 1;
     if (found) return;
   end
@@ -47,6 +46,7 @@ task automatic reset_cut_record(int inst);
   else dec_b.send_record(correction(200, 1'b1, 1'b0, 1'b0, 1'b0, 0));
 endtask
 
+// Hold or release the sinks of one instance
 task automatic reset_cut_stall(int inst, bit mask, bit issue, bit events);
   if (inst == 0) begin
     seq_a.stall_mask(mask);
@@ -537,4 +537,4 @@ endtask
 `LSC_TEST("link_late_owner_go", link_late_owner_go_test();)
 `LSC_TEST("link_settle_phase63_go", link_settle_phase63_go_test();)
 `LSC_TEST("random_rounds_d60", begin random_deadline = 60; test_random(1000); end)
-`LSC_TEST("random_cross_d60", begin random_deadline = 60; test_random_cross(); end)
+`LSC_TEST("random_cross_d60", begin random_deadline = 60; test_random_cross(1500); end)
