@@ -534,6 +534,7 @@ module tb;
   `include "retire_tests.svh"
   `include "repair_tests.svh"
   `include "record_tests.svh"
+  `include "reset_sched_tests.svh"
 
   initial begin
 `ifdef VERILATOR
