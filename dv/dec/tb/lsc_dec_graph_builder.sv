@@ -20,6 +20,7 @@ package lsc_dec_graph_builder_pkg;
   typedef struct {
     int unsigned distance;
     int unsigned base;
+    int unsigned size;
   } patch_cfg_t;
 
   typedef struct {
@@ -115,6 +116,7 @@ package lsc_dec_graph_builder_pkg;
       index = patches.size();
       cfg.distance = distance;
       cfg.base = base;
+      cfg.size = distance * distance - 1;
       patches.push_back(cfg);
       lattice(distance, distance, plaquettes);
       foreach (plaquettes[i]) used[base+i] = 1'b1;
@@ -137,6 +139,40 @@ package lsc_dec_graph_builder_pkg;
         m.patch = index;
         m.seam = -1;
         patch_mechanism[qubit_key(index, stab_type_e'(t), row, column)] = mechanisms.size();
+        mechanisms.push_back(m);
+      end
+      return index;
+    endfunction
+
+    // Repetition code of distance d on slots base to base + d - 2, one line of
+    // checks between d data qubits. The boundary edge of the first check
+    // carries the Z observable of the code's patch index, and the slot of the
+    // first check takes seam number seam (0 for none), so that an operation
+    // can read its result.
+    function int add_repetition(int unsigned distance, int unsigned base, int unsigned seam);
+      patch_cfg_t cfg;
+      int         index;
+      if (distance < 2 || base + distance - 1 > NumSlots || seam >= NumSeams) begin
+        $error("repetition code of distance %0d at slot %0d does not fit", distance, base);
+        return -1;
+      end
+      index = patches.size();
+      cfg.distance = distance;
+      cfg.base = base;
+      cfg.size = distance - 1;
+      patches.push_back(cfg);
+      for (int i = 0; i < distance - 1; i++) used[base+i] = 1'b1;
+      slot_seam[base] = seam;
+
+      // Data qubit q lies between checks q - 1 and q
+      for (int q = 0; q < distance; q++) begin
+        mechanism_t m;
+        m.spatial = q > 0 && q < distance - 1;
+        m.slot_a  = q == 0 ? base : base + q - 1;
+        m.slot_b  = m.spatial ? base + q : 0;
+        m.label   = q == 0 ? label_t'({1'b1, 4'(2 * index + 1)}) : '0;
+        m.patch   = index;
+        m.seam    = -1;
         mechanisms.push_back(m);
       end
       return index;
@@ -289,11 +325,9 @@ package lsc_dec_graph_builder_pkg;
 
     // Slots of patch p
     function slot_vec_t patch_mask(int p);
-      slot_vec_t   mask;
-      int unsigned d;
+      slot_vec_t mask;
       mask = '0;
-      d = patches[p].distance;
-      for (int i = 0; i < d * d - 1; i++) mask[patches[p].base+i] = 1'b1;
+      for (int i = 0; i < patches[p].size; i++) mask[patches[p].base+i] = 1'b1;
       return mask;
     endfunction
 
@@ -316,8 +350,7 @@ package lsc_dec_graph_builder_pkg;
     // Patch of a slot; a seam slot counts to the lower patch of its seam, -1 when unused
     function int patch_of_slot(int unsigned slot);
       foreach (patches[p])
-      if (slot >= patches[p].base && slot < patches[p].base + patches[p].distance ** 2 - 1)
-        return p;
+      if (slot >= patches[p].base && slot < patches[p].base + patches[p].size) return p;
       foreach (seams[i])
       if (slot >= seams[i].base && slot < seams[i].base + seams[i].size) return seams[i].lower;
       return -1;

@@ -825,18 +825,22 @@ package lsc_dec_model_pkg;
         for (int c = 0; c < NumCtx; c++) begin
           int seam;
           bit flip;
+          bit not_decoded;
           if (!store[o].listed[c]) continue;
           seam = int'(op_table[store[o].op[c]].seam);
           flip = 0;
           if (seam == 0) count(CntNoSeam, CauseOperation);
-          else if (!overflow)
+
+          // No correction is computed with seam 0, no bank or over capacity
+          not_decoded = seam == 0 || !store[o].bank_valid || overflow;
+          if (!not_decoded)
             foreach (corrections[i]) begin
               int seam_a, seam_b;
               if (corrections[i].layer != o) continue;
               edge_seams(corrections[i], seam_a, seam_b);
               flip ^= (seam_a == seam) ^ (seam_b == seam);
             end
-          records.push_back(make_record(store[o].op[c], flip, store[o].session));
+          records.push_back(make_record(store[o].op[c], flip, store[o].session, not_decoded));
         end
       end
       if (!overflow)

@@ -25,8 +25,14 @@ int frames_dropped_by_reset;
 string target_lines[$];
 
 function automatic string record_text(logic [31:0] record);
-  return $sformatf("op %0d session %0d flip %0d (raw %08h)", record[7:0], record[23:16], record[9],
-                   record);
+  return $sformatf(
+      "op %0d session %0d flip %0d not decoded %0d (raw %08h)",
+      record[7:0],
+      record[23:16],
+      record[9],
+      record[RecordNotDecodedBit],
+      record
+  );
 endfunction
 
 function automatic string frame_text(logic [31:0] beat);

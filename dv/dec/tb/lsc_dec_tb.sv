@@ -249,6 +249,7 @@ module lsc_dec_tb;
   `include "closure_tests.svh"
   `include "ingest_rule_tests.svh"
   `include "erasure_tests.svh"
+  `include "repair_tests.svh"
 
   initial begin
 `ifdef VERILATOR

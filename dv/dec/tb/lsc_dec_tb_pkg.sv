@@ -205,13 +205,18 @@ package lsc_dec_tb_pkg;
     return frame;
   endfunction
 
+  // Not-decoded bit of a correction record
+  localparam int RecordNotDecodedBit = 12;
+
   // Correction record
-  function automatic record_t make_record(op_id_t id, bit flip, session_t session);
+  function automatic record_t make_record(op_id_t id, bit flip, session_t session,
+                                          bit not_decoded = 1'b0);
     record_t record;
     record = '0;
     record[7:0] = id;
     record[RecFinalBit] = 1'b1;
     record[RecFlipBit] = flip;
+    record[RecordNotDecodedBit] = not_decoded;
     record[RecSessionLsb+:SessionW] = session;
     return record;
   endfunction

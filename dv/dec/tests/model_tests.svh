@@ -418,7 +418,7 @@ module lsc_dec_model_tests;
           "rules: mask frame in the cycle of its event frame");
     model.flush();
     check(model.counters[CntNoSeam] == 1 && model.causes[CauseOperation], "rules: seam 0");
-    check(model.records.size() == 1 && model.records[0] == make_record(8'd9, 0, 0),
+    check(model.records.size() == 1 && model.records[0] == make_record(8'd9, 0, 0, 1),
           "rules: record of seam 0");
     check(model.ctrl_write(16, 17), "rules: CTRL over 32 layers");
     $display("rules: %0d counters checked", NumCounters);
