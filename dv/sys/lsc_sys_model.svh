@@ -191,3 +191,47 @@ task automatic model_final();
        model_mismatches
        ));
 endtask
+
+// Record timeout of the controller
+
+// Operations expected to commit by the timeout
+function automatic int timed_out_ops();
+  int count;
+  count = 0;
+  foreach (ops[i]) if (ops[i].record_dropped && ops[i].run == run_index) count++;
+  return count;
+endfunction
+
+// Round in which an operation whose final record never comes commits: its
+// last active round q (the last of a merge's d rounds) closes in round q + 1,
+// and it times out at phase 0 of round q + 1 + RECORD_TIMEOUT
+function automatic int timeout_round(int index);
+  int last_active;
+  last_active = ops[index].parity_round;
+  if (ops[index].kind == lsc_tb_pkg::OpMergeZz || ops[index].kind == lsc_tb_pkg::OpMergeXx)
+    last_active += distance - 1;
+  return (last_active + 1 + record_timeout) & 'hFFFF;
+endfunction
+
+// Check that the log shows a timed-out operation in the round of its timeout
+// or the next, because the log is read at phase 20 and the commit may come
+// up to phase 32
+task automatic check_timeout_commit(int index);
+  int due;
+  due = timeout_round(index);
+  if (round_now != due && round_now != ((due + 1) & 'hFFFF))
+    fail($sformatf(
+         "ID %0d of round %04h committed by the record timeout in the log of round %04h, expected in round %04h",
+         ops[index].id,
+         ops[index].parity_round,
+         round_now,
+         due
+         ));
+  else
+    note($sformatf(
+         "ID %0d of round %04h committed unreliable by the record timeout in round %04h",
+         ops[index].id,
+         ops[index].parity_round,
+         due
+         ));
+endtask

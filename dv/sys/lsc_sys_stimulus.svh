@@ -21,6 +21,9 @@ localparam logic [11:0] DecOpAddr = 12'h028;
 localparam logic [11:0] DecOpData = 12'h02C;
 localparam logic [11:0] DecCounters = 12'h040;
 localparam logic [11:0] DecMaxDecode = 12'h068;
+localparam logic [11:0] CtlCntRecordTimeout = 12'h068;
+localparam logic [11:0] CtlRecordTimeout = 12'h06C;
+localparam int NotDecodedBit = 12;
 
 // One merge, split or measure of the program
 typedef struct {
@@ -48,6 +51,8 @@ typedef struct {
   int session;
   int run;
   bit abandoned;
+  bit record_dropped;
+  bit expect_not_decoded;
 } op_t;
 
 // One instruction and the operation that it starts, -1 for a conditional
@@ -67,6 +72,7 @@ slot_vec_t resource_mask[NumResources];
 slot_vec_t patch_slots[MaxTilePatches];
 int commit_layers;
 int buffer_layers;
+int record_timeout;
 int start_round;
 int session;
 int deadline;
@@ -149,6 +155,7 @@ task automatic init_stimulus();
   groups = 1;
   commit_layers = 2;
   buffer_layers = 2;
+  record_timeout = 200;
   start_round = 'h100;
   session = 'h3C;
   deadline = 48;
@@ -258,6 +265,7 @@ task automatic configure_controller();
   logic [31:0] data;
   ctl_write(lsc_tb_pkg::RegStartRound, 32'(start_round));
   ctl_write(lsc_tb_pkg::RegDeadline, 32'(deadline));
+  ctl_write(CtlRecordTimeout, 32'(record_timeout));
   for (int p = 0; p < 2 * groups; p++) begin
     ctl_write(lsc_tb_pkg::RegPatchRange + 12'(8 * p), {
               5'h0, 11'(distance * distance - 1), 6'h0, 10'(tile.patches[p].base)});
@@ -458,7 +466,9 @@ endtask
 // one that has none yet
 function automatic int op_awaiting(int id, bit commit);
   foreach (ops[i])
-  if (ops[i].pushed && ops[i].id == id && (commit ? ops[i].commits : ops[i].records) == 0) return i;
+  if (ops[i].pushed && ops[i].id == id && (commit ? ops[i].commits : ops[i].records) == 0
+      && (commit || !ops[i].record_dropped))
+    return i;
   return -1;
 endfunction
 
@@ -565,6 +575,17 @@ task automatic take_record(input logic [31:0] record, input int cycle_round);
   if (record[8] !== 1'b1 || record[11:10] !== 2'b00 || int'(record[23:16]) != ops[index].session)
     fail($sformatf("record %08h: final, frame flips or session wrong", record));
 
+  // A record that was not decoded makes its operation unreliable
+  if (record[NotDecodedBit] !== ops[index].expect_not_decoded)
+    fail($sformatf(
+         "record %08h of ID %0d: not decoded %b, expected %0d",
+         record,
+         ops[index].id,
+         record[NotDecodedBit],
+         ops[index].expect_not_decoded
+         ));
+  if (record[NotDecodedBit] === 1'b1) ops[index].expect_unreliable = 1'b1;
+
   // Count the records of a run before a restart, which the controller drops
   if (ops[index].run != run_index) old_records++;
   ops[index].records++;
@@ -584,7 +605,7 @@ task automatic take_record(input logic [31:0] record, input int cycle_round);
          ops[index].parity_round,
          cycle_round
          ));
-  if (record[9] !== ops[index].truth_flip)
+  if (record[9] !== ops[index].truth_flip && record[NotDecodedBit] !== 1'b1)
     fail($sformatf(
          "ID %0d of round %04h: the decoder flips %0d, the injected errors give %0d",
          ops[index].id,
@@ -961,6 +982,7 @@ task automatic take_log_entry(input logic [31:0] entry);
     fail($sformatf("ID %0d committed before its parity round was driven", ops[index].id));
     return;
   end
+  if (ops[index].record_dropped) check_timeout_commit(index);
   if (entry[9] !== ops[index].expect_unreliable)
     fail($sformatf(
          "ID %0d committed with unreliable %0d, its erasures give %0d",
@@ -1096,6 +1118,9 @@ task automatic check_counters();
            expected
            ));
   end
+  ctl_read(CtlCntRecordTimeout, data);
+  if (data != timed_out_ops())
+    fail($sformatf("controller CNT_RECORD_TIMEOUT reads %0d, expected %0d", data, timed_out_ops()));
   ctl_read(lsc_tb_pkg::RegLogStatus, data);
   if (data[9] !== 1'b0) fail("the outcome log overflowed");
   ctl_read(lsc_tb_pkg::RegFrame, data);
@@ -1158,7 +1183,7 @@ task automatic final_checks();
     end
     if (ops[i].commits != 1)
       fail($sformatf("ID %0d committed %0d times", ops[i].id, ops[i].commits));
-    if (ops[i].records != 1)
+    if (ops[i].records != (ops[i].record_dropped ? 0 : 1))
       fail($sformatf("ID %0d has %0d records from the decoder", ops[i].id, ops[i].records));
     if (ops[i].cond_tag >= 0 && ops[i].run == run_index) begin
       int seen;
@@ -1250,12 +1275,17 @@ endfunction
 // operations, then sort the operations by what the reset leaves them. The
 // event frame of the round before starts after the reset, so the decoder
 // drops it whole, and the frame of the last round is the first it takes.
+// An operation whose record the reset dropped commits unreliable by the
+// controller's record timeout. One listed in the last round gets a record
+// marked not decoded, because the reset cleared its operation table entry
+// and left no bank active, and commits unreliable.
 task automatic reset_decoder_in_last_round();
   int dropped_round;
   forever begin
     @(negedge clk);
-    if (running && phase_now == 50 && unformed_ops() > 0
-        && unformed_ops() == listings_due(round_now))
+    if (running && phase_now == 50 && unformed_ops() > 0 && unformed_ops() == listings_due(
+            round_now
+        ))
       break;
   end
   dropped_round = (round_now - 1) & 'hFFFF;
@@ -1268,17 +1298,19 @@ task automatic reset_decoder_in_last_round();
   while (!all_formed()) @(posedge clk);
 
   // An operation loses its record when the decoder had not sent it, and its
-  // event frame came before the reset or is the dropped one. One listed in
-  // the last round gets a record with no flip, because the reset cleared its
-  // operation table entry.
+  // event frame came before the reset or is the dropped one
   foreach (ops[i])
-  if (ops[i].records == 0 && ops[i].parity_round <= dropped_round) begin
-    ops[i].abandoned = 1'b1;
-    note($sformatf("ID %0d of round %04h loses its record", ops[i].id, ops[i].parity_round));
-  end else if (ops[i].records == 0) expected_no_seam++;
+    if (ops[i].records == 0 && ops[i].parity_round <= dropped_round) begin
+      ops[i].record_dropped = 1'b1;
+      ops[i].expect_unreliable = 1'b1;
+      note($sformatf("ID %0d of round %04h loses its record", ops[i].id, ops[i].parity_round));
+    end else if (ops[i].records == 0) begin
+      ops[i].expect_not_decoded = 1'b1;
+      expected_no_seam++;
+    end
   note($sformatf(
-       "%0d operations lost their records, %0d will get a record of seam 0",
-       abandoned_ops(),
+       "%0d operations lost their records, %0d will get a record marked not decoded",
+       timed_out_ops(),
        expected_no_seam
        ));
 endtask

@@ -302,9 +302,10 @@ end)
 end)
 
 // The decoder reset alone in the last round that lists operations, then
-// configured again. The operations whose records it dropped stay in flight in
-// the controller, the ones listed in that round commit with no flip, and new
-// merges after the swap commit as usual.
+// configured again. The operations whose records it dropped commit unreliable
+// by the controller's record timeout, the ones listed in that round commit
+// unreliable through the not-decoded bit, and new merges after the swap
+// commit as usual.
 `LSC_SYS_TEST("sys_decoder_restart",
               begin
   int swap_round;
