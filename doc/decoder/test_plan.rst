@@ -218,6 +218,39 @@ Tests
        beat and both ready lines in the first cycle after it, and the graph
        written again under traffic
      - Reset
+   * - ``reset_outputs_waiting``
+     - A reset while a record and a frame beat wait with both ready lines
+       low, then three resets at random points of the traffic with 40%
+       backpressure. Just after every falling edge from the first cycle with
+       ``rst_n`` low to the cycle in which it returns high, ``ev_tready``,
+       ``rec_tvalid``, ``frm_tvalid``, ``pready``, ``pslverr`` and ``irq``
+       must be low. After the first reset a register read, a mask beat and an
+       event beat come in the first cycle, and ``ev_tready`` must be high in
+       it
+     - Reset
+   * - ``not_decoded_seam_zero``, ``not_decoded_no_bank``,
+       ``not_decoded_over_capacity``
+     - The not-decoded bit and a flip of 0 in the records of operations with
+       seam 0, of the layers stored after a reset until the swap that
+       follows it, and of the windows over capacity that random event bits
+       in eight layers of four distance-15 patches cause, and the bit clear
+       in every other record. Each test checks the bit against the rule
+       itself as well as against the model
+     - Records, Capacity
+   * - ``decoder_carry_b0``
+     - Two repetition codes, of distance 7 and 5, each with a boundary
+       label on its first data qubit and an operation that reads its first
+       check every round. For each ``C`` from 1 to 6 at ``B = 0``, one data
+       or measurement error per code in every 2C to 2C + 2 rounds, then a
+       flush. The records and the frame flips of each ``C`` must equal the
+       injected truth
+     - Sliding window
+   * - ``decoder_header_hold``
+     - Bursts of two-beat malformed event frames, first each after its own
+       mask frame and then four back to back after their four mask frames.
+       At every header that is offered, ``ev_tready`` must be high unless
+       the layers stored, less ``C`` for each frame beat taken, reach 64
+     - Flow control
    * - ``record_latency``, ``record_latency_c15_b15``,
        ``record_latency_c16_b16``, ``record_latency_c1_b0``
      - Every record by the end of round ``r + W + C + 1``, one operation
@@ -466,12 +499,21 @@ Checks
        IDs of the rounds that the truth opened and closed
      - Controller: Event stream
    * - One final record for every listed operation, with the session, no
-       frame flip, and the time-like flip that the truth gives
-     - Decoder: Records, Operations and frame
+       frame flip, and the time-like flip that the truth gives. The
+       not-decoded bit is set only in the records that a test expects to be
+       not decoded, and such a record makes its operation unreliable
+     - Decoder: Records, Operations and frame. Controller: Correction stream
    * - Every operation commits exactly once, its log entry names its parity
        round, its outcome equals the truth, and it is unreliable exactly when
-       an erased word of its context falls in one of its active rounds
+       an erased word of its context falls in one of its active rounds, when
+       its record was not decoded, or when it commits by the record timeout
      - Controller: Commit, Parity, Outcome log
+   * - An operation whose record a decoder reset dropped commits by the
+       record timeout, in the log read of the round of its timeout or the
+       next, and ``CNT_RECORD_TIMEOUT`` counts it. Every test writes
+       ``RECORD_TIMEOUT`` = 200 rounds, above the longest record latency
+       seen in the system tests
+     - Controller: Commit, Registers
    * - ``OUTCOME`` of every ID, ``FRAME`` composed from the byproducts of the
        true outcomes, and one issue for every conditional whose merge
        outcome is 1
@@ -485,7 +527,7 @@ Checks
        ends apart from the frame beat of a window that may still run
      - Decoder: Records, Frame beats, The decoding problem
    * - The controller's counters stay 0 apart from the link and sync
-       counters, which are not read. The decoder's ``CNT_NO_MASK`` reads 1,
+       counters, which are not read, and ``CNT_RECORD_TIMEOUT``. The decoder's ``CNT_NO_MASK`` reads 1,
        because its event input drops the frame of ``START_ROUND`` without
        counting it and its mask monitor takes the mask frame of
        ``START_ROUND + 1`` to align. Its other counters read 0 apart from
@@ -544,14 +586,16 @@ Tests
        operations, then configured again, with bank 0 swapped in 85 rounds
        later. The event frame of the round before starts after the reset, so
        the decoder drops it. The operations whose records it had not sent by
-       the reset and whose frames it had taken or dropped must stay in
-       flight, those listed in the round of the reset must commit with a
-       record of seam 0, and merges after the swap must commit as usual
+       the reset and whose frames it had taken or dropped must commit
+       unreliable by the record timeout, those listed in the round of the
+       reset must get records marked not decoded and commit unreliable, and
+       merges after the swap must commit as usual
    * - ``sys_decoder_no_bank``
      - The decoder reset alone at ``C = B = 4`` with no errors and left with
        no active bank for 100 rounds, with the latency check on the records
        of the operations listed in the round of the reset, then configured
-       again for more merges
+       again for more merges. The operations are sorted and checked as in
+       ``sys_decoder_restart``
    * - ``sys_record_latency``
      - Merges with sparse errors at ``C = B = 4`` and a deadline of 32, with
        the latency check
