@@ -536,6 +536,10 @@ Checks
    * - Where a test asks for it, every record leaves by the end of round
        ``r + W + C + 1``
      - Decoder: Latency
+   * - The decoder's ``ev_tready``, ``rec_tvalid``, ``frm_tvalid``,
+       ``pready``, ``pslverr`` and ``irq`` are low in every cycle with its
+       ``rst_n`` low and in the cycle in which it returns high
+     - Decoder: Reset
 
 Tests
 -----

@@ -659,6 +659,25 @@ always @(posedge clk) begin
   sync_seen = armed && round_sync === 1'b1;
 end
 
+// Check the decoder's handshake and interrupt outputs in every cycle with its
+// rst_n low and in the cycle in which it returns high, from the first edge on
+logic dec_rst_n_last;
+
+always @(posedge clk) begin
+  if (cycle > 0 && (dec_rst_n !== 1'b1 || dec_rst_n_last !== 1'b1)
+      && {ev_tready, rec_tvalid, frm_tvalid, dec_pready, dec_pslverr, dec_irq} !== '0)
+    fail($sformatf(
+         "decoder outputs in reset: ev_tready %b rec_tvalid %b frm_tvalid %b pready %b pslverr %b irq %b",
+         ev_tready,
+         rec_tvalid,
+         frm_tvalid,
+         dec_pready,
+         dec_pslverr,
+         dec_irq
+         ));
+  dec_rst_n_last <= dec_rst_n;
+end
+
 //--------------------------------------------------------------------------
 // Truth: results of every round, outcomes and errors
 //--------------------------------------------------------------------------
