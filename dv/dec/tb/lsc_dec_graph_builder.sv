@@ -146,13 +146,11 @@ package lsc_dec_graph_builder_pkg;
 
     // Repetition code of distance d on slots base to base + d - 2, one line of
     // checks between d data qubits. The boundary edge of the first check
-    // carries the Z observable of the code's patch index, and the slot of the
-    // first check takes seam number seam (0 for none), so that an operation
-    // can read its result.
-    function int add_repetition(int unsigned distance, int unsigned base, int unsigned seam);
+    // carries the Z observable of the code's patch index.
+    function int add_repetition(int unsigned distance, int unsigned base);
       patch_cfg_t cfg;
       int         index;
-      if (distance < 2 || base + distance - 1 > NumSlots || seam >= NumSeams) begin
+      if (distance < 2 || base + distance - 1 > NumSlots) begin
         $error("repetition code of distance %0d at slot %0d does not fit", distance, base);
         return -1;
       end
@@ -162,7 +160,6 @@ package lsc_dec_graph_builder_pkg;
       cfg.size = distance - 1;
       patches.push_back(cfg);
       for (int i = 0; i < distance - 1; i++) used[base+i] = 1'b1;
-      slot_seam[base] = seam;
 
       // Data qubit q lies between checks q - 1 and q
       for (int q = 0; q < distance; q++) begin

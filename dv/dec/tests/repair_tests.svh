@@ -291,25 +291,33 @@ end)
 //--------------------------------------------------------------------------
 
 // Two repetition codes, distance 7 on slots 0 to 5 and distance 5 on slots
-// 6 to 9, each with an operation that reads the first check's result every
-// round. For each C from 1 to 6 at B = 0, one data or measurement error per
-// code lands in every 2C to 2C + 2 layers, and the run ends with a flush.
-// Records and frame flips of each C must equal the injected truth.
-`LSC_DEC_TEST("decoder_carry_b0",
+// 6 to 9. Every round lists four operations, each reading one check: the
+// middle check of each code (seams 1 and 2) and the check at the labelled end
+// (seams 3 and 4). For each C from 1 to 6 at B = 0, one data or measurement
+// error per code lands in every 2C to 2C + 2 rounds, and the run ends with a
+// flush. The records of the middle checks and the frame flips of each C must
+// equal the injected truth. With no buffer layers a measurement error in a
+// window's top layer gives the same defects as a data error on the boundary
+// edge of its check, so the records of the end checks are compared with the
+// model only, and their agreement with the truth is printed.
+`LSC_DEC_TEST("b0_repetition_runs",
               begin
   int next_slot;
   int failed_runs;
   max_cycles = 1_500_000;
   graph = new();
-  void'(graph.add_repetition(7, 0, 1));
-  void'(graph.add_repetition(5, 6, 2));
+  void'(graph.add_repetition(7, 0));
+  void'(graph.add_repetition(5, 6));
+  graph.slot_seam[3] = 1;
+  graph.slot_seam[8] = 2;
+  graph.slot_seam[0] = 3;
+  graph.slot_seam[6] = 4;
   graph.build();
   errors = new(graph, seed);
   patch_distance = '{7, 5};
   load_graph(0);
   swap_graph(0, 16'h0020);
-  set_op(1, 1, 1'b0);
-  set_op(2, 2, 1'b0);
+  for (int id = 1; id <= 4; id++) set_op(id, id, 1'b0);
 
   // The event input drops the first frame after reset
   build_plan(16'h001F, 1);
@@ -320,7 +328,10 @@ end)
     int count;
     int first_truth;
     int first_record;
-    int agree;
+    int inner_agree;
+    int inner_records;
+    int end_agree;
+    int end_records;
     obs_vec_t truth_before;
     obs_vec_t truth_flips;
     obs_vec_t seen_flips;
@@ -340,10 +351,10 @@ end)
         round += 2 * commit + $urandom_range(2);
       end
     end
-    for (int step = 0; step < count; step++) begin
-      listings.push_back('{round: int'(first_round) + step, ctx: 0, id: 1, seam: 1, opens: 1'b0});
-      listings.push_back('{round: int'(first_round) + step, ctx: 1, id: 2, seam: 2, opens: 1'b0});
-    end
+    for (int step = 0; step < count; step++)
+      for (int ctx = 0; ctx < 4; ctx++)
+        listings.push_back('{round: int'(first_round) + step, ctx: ctx, id: ctx + 1, seam: ctx + 1,
+                             opens: 1'b0});
     first_truth  = errors.op_truth.size();
     truth_before = errors.obs_truth;
     build_plan(first_round, count);
@@ -354,12 +365,22 @@ end)
     drain_outputs();
 
     // Compare this run's records and frame flips with the truth
-    agree = 0;
-    for (int index = 0; index < count * 2; index++) begin
+    inner_agree = 0;
+    inner_records = 0;
+    end_agree = 0;
+    end_records = 0;
+    for (int index = 0; index < count * 4; index++) begin
+      bit agree;
       if (first_record + index >= record_log.size()) break;
-      if (record_log[first_record+index][RecFlipBit] == errors.op_truth[first_truth+index].flip
-          && record_log[first_record+index][7:0] == errors.op_truth[first_truth+index].id)
-        agree++;
+      agree = record_log[first_record+index][RecFlipBit] == errors.op_truth[first_truth+index].flip
+          && record_log[first_record+index][7:0] == errors.op_truth[first_truth+index].id;
+      if (errors.op_truth[first_truth+index].id <= 2) begin
+        inner_records++;
+        if (agree) inner_agree++;
+      end else begin
+        end_records++;
+        if (agree) end_agree++;
+      end
     end
     seen_flips = '0;
     foreach (frame_log[index])
@@ -367,24 +388,29 @@ end)
         && int'(frame_log[index][15:0]) < int'(first_round) + count)
       for (int obs = 0; obs < NumObs; obs++) seen_flips[obs] ^= frame_log[index][16+obs];
     note($sformatf(
-         "C %0d, B 0, rounds %04h to %04h: %0d of %0d records agree with the truth, frame flips %04h against %04h injected",
+         "C %0d, B 0, rounds %04h to %04h: %0d of %0d middle and %0d of %0d end records agree with the truth, frame flips %04h against %04h injected",
          commit,
          first_round,
          first_round + round_t'(count - 1),
-         agree,
+         inner_agree,
          count * 2,
+         end_agree,
+         end_records,
          seen_flips,
          truth_flips
          ));
-    if (agree != count * 2 || record_log.size() - first_record != count * 2
+    if (inner_agree != count * 2 || record_log.size() - first_record != count * 4
         || seen_flips != truth_flips) begin
       failed_runs++;
-      fail($sformatf("C %0d, B 0: the records or frame flips differ from the injected truth",
-                     commit));
+      fail($sformatf(
+           "C %0d, B 0: the records of the middle checks or the frame flips differ from the injected truth",
+           commit));
     end
     next_slot += count;
   end
   check_counters();
+  report_max_decode();
+  reg_check(RegStatus, 32'h0, 32'h0000_037F);
   note($sformatf("%0d of 6 window sizes differ from the truth", failed_runs));
 end)
 
