@@ -249,7 +249,7 @@ Tests
        measurement error in a window's top layer gives the defects of a data
        error on the boundary edge of its check
      - Sliding window
-   * - ``decoder_header_hold``
+   * - ``malformed_burst_headers``
      - Bursts of two-beat malformed event frames, first each after its own
        mask frame and then four back to back after their four mask frames.
        At every header that is offered, ``ev_tready`` must be high unless

@@ -468,7 +468,7 @@ end
 // rounds. The first burst sends each event frame after its own mask frame.
 // The later ones send the mask frames of four rounds, which the monitor
 // keeps, and then their four event frames back to back.
-`LSC_DEC_TEST("decoder_header_hold",
+`LSC_DEC_TEST("malformed_burst_headers",
               begin
   round_t base;
   int slot;
