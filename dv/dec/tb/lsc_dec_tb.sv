@@ -254,6 +254,7 @@ module lsc_dec_tb;
   // order of declaration, so a test placed earlier changes the stimulus of
   // every test after it.
   `include "flow_tests.svh"
+  `include "repair_tests.svh"
 
   initial begin
 `ifdef VERILATOR
