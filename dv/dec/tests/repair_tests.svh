@@ -174,7 +174,7 @@ end)
 // rule of the decoder interface, as the test gives it
 int record_bit_checked;
 
-task automatic check_not_decoded(int id, bit expected);
+task automatic check_record_not_decoded(int id, bit expected);
   int seen;
   seen = 0;
   foreach (record_log[index])
@@ -205,11 +205,11 @@ endtask
   listings.push_back('{round: 'h52, ctx: 2, id: 95, seam: 0, opens: 1'b0});
   stream_setup(4, 4, 40);
   stream_finish();
-  check_not_decoded(99, 1);
-  check_not_decoded(98, 1);
-  check_not_decoded(97, 0);
-  check_not_decoded(96, 0);
-  check_not_decoded(95, 1);
+  check_record_not_decoded(99, 1);
+  check_record_not_decoded(98, 1);
+  check_record_not_decoded(97, 0);
+  check_record_not_decoded(96, 0);
+  check_record_not_decoded(95, 1);
   note($sformatf("%0d records checked for the not-decoded bit", record_bit_checked));
 end)
 
@@ -250,9 +250,9 @@ end)
   foreach (listings[index]) begin
     int offset;
     offset = listings[index].round - int'(base);
-    if (offset < 16) check_not_decoded(listings[index].id, 0);
+    if (offset < 16) check_record_not_decoded(listings[index].id, 0);
     else if (offset > reset_slot)
-      check_not_decoded(listings[index].id, !round_at_or_after(
+      check_record_not_decoded(listings[index].id, !round_at_or_after(
                         round_t'(listings[index].round), swap_round));
   end
   note($sformatf("%0d records checked for the not-decoded bit", record_bit_checked));
@@ -281,7 +281,7 @@ end)
           patches[WordBits*word+:WordBits];
   stream_plan();
   finish_run(200000);
-  for (int step = 1; step < 30; step++) check_not_decoded(10 + step, step >= 5 && step < 17);
+  for (int step = 1; step < 30; step++) check_record_not_decoded(10 + step, step >= 5 && step < 17);
   reg_check(RegCntOverflow, 3);
   note($sformatf("%0d records checked for the not-decoded bit", record_bit_checked));
 end)
