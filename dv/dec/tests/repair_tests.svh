@@ -261,8 +261,8 @@ end)
 // Four distance-15 patches with random event bits in 8 layers, which puts
 // every window that holds 4 of them over 1,024 defects. The first event
 // frame is dropped after reset, so layer k is round k + 1 of the plan, and
-// C = B = 4 makes the windows that commit layers 4 to 15 over capacity and
-// no other.
+// C = B = 4 makes the windows that commit layers 4 to 15 over capacity. The
+// window after them, which commits layers 16 to 19, is marked too.
 `LSC_DEC_TEST("not_decoded_over_capacity",
               begin
   round_t base;
@@ -281,7 +281,7 @@ end)
           patches[WordBits*word+:WordBits];
   stream_plan();
   finish_run(200000);
-  for (int step = 1; step < 30; step++) check_record_not_decoded(10 + step, step >= 5 && step < 17);
+  for (int step = 1; step < 30; step++) check_record_not_decoded(10 + step, step >= 5 && step < 21);
   reg_check(RegCntOverflow, 3);
   note($sformatf("%0d records checked for the not-decoded bit", record_bit_checked));
 end)
@@ -293,14 +293,13 @@ end)
 // Two repetition codes, distance 7 on slots 0 to 5 and distance 5 on slots
 // 6 to 9. Every round lists four operations, each reading one check: the
 // middle check of each code (seams 1 and 2) and the check at the labelled end
-// (seams 3 and 4). For each C from 1 to 6 at B = 0, one data or measurement
-// error per code lands in every 2C to 2C + 2 rounds, and the run ends with a
-// flush. The records of the middle checks and the frame flips of each C must
-// equal the injected truth. With no buffer layers a measurement error in a
-// window's top layer gives the same defects as a data error on the boundary
-// edge of its check, so the records of the end checks are compared with the
-// model only, and their agreement with the truth is printed.
-`LSC_DEC_TEST("b0_repetition_runs",
+// (seams 3 and 4). For each C from 1 to 6 at B = 1, the smallest buffer that
+// CTRL takes, one data or measurement error per code lands in every 2C to
+// 2C + 2 rounds, and the run ends with a flush. The records of the middle
+// checks and the frame flips of each C must equal the injected truth. The
+// records of the end checks are compared with the model, and their agreement
+// with the truth is printed.
+`LSC_DEC_TEST("repetition_runs_b1",
               begin
   int next_slot;
   int failed_runs;
@@ -338,7 +337,7 @@ end)
     round_t first_round;
     count = 12 * commit + 24;
     first_round = 16'h001F + round_t'(next_slot);
-    set_ctrl(commit, 0);
+    set_ctrl(commit, 1);
 
     // Errors from the third round to W + 3 rounds before the flush
     for (int code = 0; code < 2; code++) begin
@@ -388,7 +387,7 @@ end)
         && int'(frame_log[index][15:0]) < int'(first_round) + count)
       for (int obs = 0; obs < NumObs; obs++) seen_flips[obs] ^= frame_log[index][16+obs];
     note($sformatf(
-         "C %0d, B 0, rounds %04h to %04h: %0d of %0d middle and %0d of %0d end records agree with the truth, frame flips %04h against %04h injected",
+         "C %0d, B 1, rounds %04h to %04h: %0d of %0d middle and %0d of %0d end records agree with the truth, frame flips %04h against %04h injected",
          commit,
          first_round,
          first_round + round_t'(count - 1),
@@ -403,7 +402,7 @@ end)
         || seen_flips != truth_flips) begin
       failed_runs++;
       fail($sformatf(
-           "C %0d, B 0: the records of the middle checks or the frame flips differ from the injected truth",
+           "C %0d, B 1: the records of the middle checks or the frame flips differ from the injected truth",
            commit));
     end
     next_slot += count;
