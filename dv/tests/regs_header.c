@@ -55,6 +55,8 @@ static const struct header_register fixed_registers[] = {
     {"CNT_PUSH_REFUSED", LSC_CNT_PUSH_REFUSED, LSC_COUNTER_RESET},
     {"CNT_MAP_CONFLICT", LSC_CNT_MAP_CONFLICT, LSC_COUNTER_RESET},
     {"CNT_LINK_ERR", LSC_CNT_LINK_ERR, LSC_COUNTER_RESET},
+    {"CNT_RECORD_TIMEOUT", LSC_CNT_RECORD_TIMEOUT, LSC_COUNTER_RESET},
+    {"RECORD_TIMEOUT", LSC_RECORD_TIMEOUT, LSC_RECORD_TIMEOUT_RESET},
 };
 
 #define FIXED_REGISTERS (int)(sizeof fixed_registers / sizeof fixed_registers[0])
@@ -134,11 +136,15 @@ static const struct header_field fixed_fields[] = {
     {"CNT_PUSH_REFUSED", "COUNT", LSC_COUNTER_SHIFT, LSC_COUNTER_MASK},
     {"CNT_MAP_CONFLICT", "COUNT", LSC_COUNTER_SHIFT, LSC_COUNTER_MASK},
     {"CNT_LINK_ERR", "COUNT", LSC_COUNTER_SHIFT, LSC_COUNTER_MASK},
+    {"CNT_RECORD_TIMEOUT", "COUNT", LSC_COUNTER_SHIFT, LSC_COUNTER_MASK},
+    {"RECORD_TIMEOUT", "ROUNDS", LSC_RECORD_TIMEOUT_SHIFT, LSC_RECORD_TIMEOUT_MASK},
+    {"RECORD_TIMEOUT", "CLEAR_OWED", LSC_RECORD_TIMEOUT_CLEAR_OWED_SHIFT,
+     LSC_RECORD_TIMEOUT_CLEAR_OWED_MASK},
 };
 
 #define FIXED_FIELDS (int)(sizeof fixed_fields / sizeof fixed_fields[0])
 #define PATCH_FIELDS 4
-#define OUTCOME_FIELDS 4
+#define OUTCOME_FIELDS 5
 #define MAP_FIELDS 16
 #define ALL_FIELDS                                                                   \
     (FIXED_FIELDS + PATCH_FIELDS * (int)LSC_NUM_PATCHES +                            \
@@ -156,6 +162,8 @@ static const struct header_constant constants[] = {
     {"DEADLINE_MIN", LSC_DEADLINE_MIN},
     {"DEADLINE_MAX", LSC_DEADLINE_MAX},
     {"LINK_TIMEOUT_MIN", LSC_LINK_TIMEOUT_MIN},
+    {"RECORD_TIMEOUT_MIN", LSC_RECORD_TIMEOUT_MIN},
+    {"RECORD_TIMEOUT_MAX", LSC_RECORD_TIMEOUT_MAX},
     {"DISTANCE_MIN", LSC_DISTANCE_MIN},
     {"DISTANCE_MAX", LSC_DISTANCE_MAX},
     {"COUNTER_MAX", LSC_COUNTER_MAX},
@@ -268,7 +276,7 @@ const char *regs_header_field(int index, unsigned int *offset, unsigned int *shi
 {
     static const char *patch_names[PATCH_FIELDS] = {"BASE", "COUNT", "DISTANCE", "ENABLE"};
     static const char *outcome_names[OUTCOME_FIELDS] = {"IN_FLIGHT", "COMMITTED", "OUTCOME",
-                                                        "UNRELIABLE"};
+                                                        "UNRELIABLE", "OWED"};
     static char register_buffer[32];
     static char field_buffer[32];
     int rest = index - FIXED_FIELDS;
@@ -324,11 +332,11 @@ const char *regs_header_field(int index, unsigned int *offset, unsigned int *shi
         int id = rest / OUTCOME_FIELDS;
         int field = rest % OUTCOME_FIELDS;
         static const unsigned int shifts[OUTCOME_FIELDS] = {
-            LSC_OUTCOME_IN_FLIGHT_SHIFT, LSC_OUTCOME_COMMITTED_SHIFT,
-            LSC_OUTCOME_OUTCOME_SHIFT, LSC_OUTCOME_UNRELIABLE_SHIFT};
+            LSC_OUTCOME_IN_FLIGHT_SHIFT, LSC_OUTCOME_COMMITTED_SHIFT, LSC_OUTCOME_OUTCOME_SHIFT,
+            LSC_OUTCOME_UNRELIABLE_SHIFT, LSC_OUTCOME_OWED_SHIFT};
         static const unsigned int masks[OUTCOME_FIELDS] = {
-            LSC_OUTCOME_IN_FLIGHT_MASK, LSC_OUTCOME_COMMITTED_MASK,
-            LSC_OUTCOME_OUTCOME_MASK, LSC_OUTCOME_UNRELIABLE_MASK};
+            LSC_OUTCOME_IN_FLIGHT_MASK, LSC_OUTCOME_COMMITTED_MASK, LSC_OUTCOME_OUTCOME_MASK,
+            LSC_OUTCOME_UNRELIABLE_MASK, LSC_OUTCOME_OWED_MASK};
         *offset = LSC_OUTCOME(id);
         *shift = shifts[field];
         *mask = masks[field];
