@@ -231,7 +231,8 @@ package lsc_dec_model_pkg;
 
     // CTRL write of C and B; returns 1 when refused with pslverr
     function bit ctrl_write(int unsigned commit, int unsigned buffer);
-      if (commit < 1 || commit > MaxCommit || buffer > MaxBuffer || commit + buffer > MaxWindow)
+      if (commit < 1 || commit > MaxCommit || buffer < 1 || buffer > MaxBuffer
+          || commit + buffer > MaxWindow)
         return 1;
       cfg.commit = commit;
       cfg.buffer = buffer;
@@ -712,7 +713,8 @@ package lsc_dec_model_pkg;
         if (done_cluster.exists(root)) continue;
         done_cluster[root] = 1;
 
-        // Start: the lowest member with a full boundary edge, or the lowest member
+        // Start: the lowest member with a full boundary edge, or the lowest member.
+        // In the top layer the boundary edge (6) is tried before the edge up (5).
         start = v;
         start_edge = -1;
         if (cluster_touch[root]) begin
@@ -721,8 +723,10 @@ package lsc_dec_model_pkg;
             int u;
             u = cluster_members[root][m];
             if (start >= 0) break;
-            for (int e = 0; e < NumEdges; e++) begin
-              int key, weight, other;
+            for (int k = 0; k < NumEdges; k++) begin
+              int e, key, weight, other;
+              e = k;
+              if (u / NumSlots == win_layers - 1 && k >= 5) e = 11 - k;
               if (!vertex_edge(u / NumSlots, u % NumSlots, e, key, weight, other)) continue;
               edge_ops++;
               if (other < 0 && edge_full(key, weight)) begin
@@ -829,10 +833,8 @@ package lsc_dec_model_pkg;
           if (!store[o].listed[c]) continue;
           seam = int'(op_table[store[o].op[c]].seam);
           flip = 0;
-          if (seam == 0) count(CntNoSeam, CauseOperation);
-
-          // No correction is computed with seam 0, no bank or over capacity
           not_decoded = seam == 0 || !store[o].bank_valid || overflow;
+          if (seam == 0) count(CntNoSeam, CauseOperation);
           if (!not_decoded)
             foreach (corrections[i]) begin
               int seam_a, seam_b;
@@ -849,10 +851,7 @@ package lsc_dec_model_pkg;
           if (corrections[i].layer >= commit_layers) continue;
           label = edge_label(corrections[i]);
           if (label.present) flips[label.obs] ^= 1'b1;
-          if (corrections[i].kind == EdgeTime && corrections[i].layer == commit_layers - 1 &&
-              commit_layers < win_layers && is_detector(
-                  commit_layers, corrections[i].slot
-              ))
+          if (corrections[i].kind == EdgeTime && corrections[i].layer == commit_layers - 1)
             next_carry[corrections[i].slot] ^= 1'b1;
         end
       frames.push_back(make_frame_beat(store[commit_layers-1].round, flips));

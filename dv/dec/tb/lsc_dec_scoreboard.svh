@@ -29,8 +29,8 @@ function automatic string record_text(logic [31:0] record);
       "op %0d session %0d flip %0d not decoded %0d (raw %08h)",
       record[7:0],
       record[23:16],
-      record[9],
-      record[RecordNotDecodedBit],
+      record[RecFlipBit],
+      record[RecNotDecodedBit],
       record
   );
 endfunction

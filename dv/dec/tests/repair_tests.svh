@@ -181,12 +181,12 @@ task automatic check_not_decoded(int id, bit expected);
     if (int'(record_log[index][7:0]) == id) begin
       seen++;
       record_bit_checked++;
-      if (record_log[index][RecordNotDecodedBit] !== expected
+      if (record_log[index][RecNotDecodedBit] !== expected
         || (expected && record_log[index][RecFlipBit] !== 1'b0))
         fail($sformatf(
              "record of op %0d: not decoded %b, flip %b, expected not decoded %0d",
              id,
-             record_log[index][RecordNotDecodedBit],
+             record_log[index][RecNotDecodedBit],
              record_log[index][RecFlipBit],
              expected
              ));
