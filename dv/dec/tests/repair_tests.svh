@@ -293,14 +293,12 @@ end)
 // Two repetition codes, distance 7 on slots 0 to 5 and distance 5 on slots
 // 6 to 9. Every round lists four operations, each reading one check: the
 // middle check of each code (seams 1 and 2) and the check at the labelled end
-// (seams 3 and 4). For each C from 1 to 6 at B = 0, one data or measurement
-// error per code lands in every 2C to 2C + 2 rounds, and the run ends with a
-// flush. The records of the middle checks and the frame flips of each C must
-// equal the injected truth. With no buffer layers a measurement error in a
-// window's top layer gives the same defects as a data error on the boundary
-// edge of its check, so the records of the end checks are compared with the
-// model only, and their agreement with the truth is printed.
-`LSC_DEC_TEST("b0_repetition_runs",
+// (seams 3 and 4). A CTRL write with B = 0 must be refused and leave CTRL as
+// it was, because B is 1 to 16. Then, for each C from 1 to 6 at B = 1, one
+// data or measurement error per code lands in every 2(C + 1) to 2(C + 1) + 2
+// rounds, and the run ends with a flush. Every record and the frame flips of
+// each C must equal the injected truth.
+`LSC_DEC_TEST("repetition_single_errors",
               begin
   int next_slot;
   int failed_runs;
@@ -315,6 +313,13 @@ end)
   graph.build();
   errors = new(graph, seed);
   patch_distance = '{7, 5};
+
+  // Refuse B = 0, written whole and by its byte alone
+  for (int commit = 1; commit <= 6; commit++)
+    reg_write_expect(RegCtrl, {19'h0, 5'd0, 3'h0, 5'(commit)}, 4'hF, 1'b1);
+  reg_write_expect(RegCtrl, 32'h0, 4'b0010, 1'b1);
+  reg_check(RegCtrl, shadow_ctrl);
+
   load_graph(0);
   swap_graph(0, 16'h0020);
   for (int id = 1; id <= 4; id++) set_op(id, id, 1'b0);
@@ -326,29 +331,28 @@ end)
   failed_runs = 0;
   for (int commit = 1; commit <= 6; commit++) begin
     int count;
+    int span;
     int first_truth;
     int first_record;
-    int inner_agree;
-    int inner_records;
-    int end_agree;
-    int end_records;
+    int agree;
     obs_vec_t truth_before;
     obs_vec_t truth_flips;
     obs_vec_t seen_flips;
     round_t first_round;
     count = 12 * commit + 24;
+    span = 2 * (commit + 1);
     first_round = 16'h001F + round_t'(next_slot);
-    set_ctrl(commit, 0);
+    set_ctrl(commit, 1);
 
     // Errors from the third round to W + 3 rounds before the flush
     for (int code = 0; code < 2; code++) begin
       int round;
-      round = int'(first_round) + 2 + $urandom_range(2 * commit - 1);
-      while (round < int'(first_round) + count - commit - 3) begin
+      round = int'(first_round) + 2 + $urandom_range(span - 1);
+      while (round < int'(first_round) + count - commit - 4) begin
         if ($urandom_range(1)) injections.push_back('{round: round, kind: 0,
                                                       index: pick_mechanism(code)});
         else injections.push_back('{round: round, kind: 1, index: pick_slot(code)});
-        round += 2 * commit + $urandom_range(2);
+        round += span + $urandom_range(2);
       end
     end
     for (int step = 0; step < count; step++)
@@ -365,22 +369,12 @@ end)
     drain_outputs();
 
     // Compare this run's records and frame flips with the truth
-    inner_agree = 0;
-    inner_records = 0;
-    end_agree = 0;
-    end_records = 0;
+    agree = 0;
     for (int index = 0; index < count * 4; index++) begin
-      bit agree;
       if (first_record + index >= record_log.size()) break;
-      agree = record_log[first_record+index][RecFlipBit] == errors.op_truth[first_truth+index].flip
-          && record_log[first_record+index][7:0] == errors.op_truth[first_truth+index].id;
-      if (errors.op_truth[first_truth+index].id <= 2) begin
-        inner_records++;
-        if (agree) inner_agree++;
-      end else begin
-        end_records++;
-        if (agree) end_agree++;
-      end
+      if (record_log[first_record+index][RecFlipBit] == errors.op_truth[first_truth+index].flip
+          && record_log[first_record+index][7:0] == errors.op_truth[first_truth+index].id)
+        agree++;
     end
     seen_flips = '0;
     foreach (frame_log[index])
@@ -388,23 +382,20 @@ end)
         && int'(frame_log[index][15:0]) < int'(first_round) + count)
       for (int obs = 0; obs < NumObs; obs++) seen_flips[obs] ^= frame_log[index][16+obs];
     note($sformatf(
-         "C %0d, B 0, rounds %04h to %04h: %0d of %0d middle and %0d of %0d end records agree with the truth, frame flips %04h against %04h injected",
+         "C %0d, B 1, rounds %04h to %04h: %0d of %0d records agree with the truth, frame flips %04h against %04h injected",
          commit,
          first_round,
          first_round + round_t'(count - 1),
-         inner_agree,
-         count * 2,
-         end_agree,
-         end_records,
+         agree,
+         count * 4,
          seen_flips,
          truth_flips
          ));
-    if (inner_agree != count * 2 || record_log.size() - first_record != count * 4
+    if (agree != count * 4 || record_log.size() - first_record != count * 4
         || seen_flips != truth_flips) begin
       failed_runs++;
-      fail($sformatf(
-           "C %0d, B 0: the records of the middle checks or the frame flips differ from the injected truth",
-           commit));
+      fail($sformatf("C %0d, B 1: the records or frame flips differ from the injected truth",
+                     commit));
     end
     next_slot += count;
   end
