@@ -551,7 +551,8 @@ Checks
      - Controller: Commit, Parity, Outcome log
    * - An operation whose record a decoder reset dropped commits by the
        record timeout, in the log read of the round of its timeout or the
-       next, and ``CNT_RECORD_TIMEOUT`` counts it. Every test writes
+       next, ``CNT_RECORD_TIMEOUT`` counts it, and its ID reads as owed a
+       record in ``OUTCOME`` at the end, as no other ID does. Every test writes
        ``RECORD_TIMEOUT`` = 200 rounds, above the longest record latency
        seen in the system tests
      - Controller: Commit, Registers

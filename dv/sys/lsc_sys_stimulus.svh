@@ -1189,6 +1189,11 @@ task automatic check_outcome_table();
            data[3:0],
            ops[i].truth
            ));
+
+    // An ID that timed out stays owed its record, which never comes here
+    if (data[4] !== ops[i].record_dropped)
+      fail($sformatf(
+           "OUTCOME[%0d] reads owed %b, expected %0d", ops[i].id, data[4], ops[i].record_dropped));
   end
 endtask
 
