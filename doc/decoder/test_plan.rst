@@ -254,16 +254,16 @@ Tests
        in every other record. Each test checks the bit against the rule
        itself as well as against the model
      - Records, Capacity
-   * - ``repetition_runs_b1``
+   * - ``repetition_single_errors``
      - Two repetition codes, of distance 7 and 5, each with a boundary
        label on its first data qubit and operations that read its middle
-       check and its first check every round. For each ``C`` from 1 to 6 at
-       ``B = 1`` in one run, one data or measurement error per code in every
-       2C to 2C + 2 rounds, then a flush. The records of the middle checks
-       and the frame flips of each ``C`` must equal the injected truth. The
-       records of the first checks are compared with the model, and their
-       agreement with the truth is printed
-     - Sliding window
+       check and its first check every round. ``CTRL`` writes with ``B = 0``,
+       whole and by the byte of ``B`` alone, must be refused and leave
+       ``CTRL`` as it was. Then, for each ``C`` from 1 to 6 at ``B = 1`` in
+       one run, one data or measurement error per code in every 2(C + 1) to
+       2(C + 1) + 2 rounds, then a flush. Every record and the frame flips of
+       each ``C`` must equal the injected truth
+     - Sliding window, Registers
    * - ``malformed_burst_headers``
      - Bursts of two-beat malformed event frames, first each after its own
        mask frame and then four back to back after their four mask frames.
@@ -579,7 +579,8 @@ Checks
      - Controller: Commit, Parity, Outcome log
    * - An operation whose record a decoder reset dropped commits by the
        record timeout, in the log read of the round of its timeout or the
-       next, and ``CNT_RECORD_TIMEOUT`` counts it. Every test writes
+       next, ``CNT_RECORD_TIMEOUT`` counts it, and its ID reads as owed a
+       record in ``OUTCOME`` at the end, as no other ID does. Every test writes
        ``RECORD_TIMEOUT`` = 200 rounds, above the longest record latency
        seen in the system tests
      - Controller: Commit, Registers
