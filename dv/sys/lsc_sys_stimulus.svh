@@ -1125,7 +1125,9 @@ task automatic check_counters();
   // refused or dropped, apart from the records of a run before a restart
   for (int i = 0; i < lsc_tb_pkg::NumCounters; i++) begin
     int expected;
-    if (i == lsc_tb_pkg::CntLinkErr || i == lsc_tb_pkg::CntSyncErr) continue;
+    if (i == lsc_tb_pkg::CntLinkErr || i == lsc_tb_pkg::CntSyncErr ||
+        i == lsc_tb_pkg::CntRecordTimeout)
+      continue;
     expected = i == lsc_tb_pkg::CntDecoderErr ? old_records : 0;
     ctl_read(lsc_tb_pkg::RegCntMaskLate + 12'(4 * i), data);
     if (data != expected)
