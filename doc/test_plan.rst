@@ -73,7 +73,7 @@ Features and tests
      - ``merge_zz``, ``merge_xx``, ``seam_after_split``, ``grant_limits``,
        ``split_holds``, ``measure``, ``idle_counts``
    * - Fields that the encoding does not list for an opcode are ignored
-     - ``unlisted_fields``
+     - ``unlisted_fields``, ``ignored_fields``
    * - Mask stream, late and skipped frames
      - ``mask_late``, ``late_frame_table``, ``late_frame_swap``, every test
        through the model
@@ -494,6 +494,11 @@ frame or a commit.
        The split's final record is accepted in phase 63, so that it commits
        at the edge that starts the second rotation. The frame must end as I
        with the identity transform.
+   * - ``ignored_fields``
+     - Measures carry every role code in bits 38:37 and junk in patch B,
+       link, tag and count, and a rotation and an idle count carry junk in
+       every field from bit 56 to bit 16. Each must run as if those fields
+       were 0, and every measure must commit.
    * - ``late_frame_table_hold``
      - Both blocks write the table change of ``late_frame_table``. The late
        frame of dut_a ends in phase 62, so the new table takes effect at the
@@ -538,6 +543,12 @@ Further link cases
        in phase 63 and the split round settles at the edge that ends it. The
        owner merge of another tag on the same context must send GO in phase 1
        of the next round.
+   * - ``link_ready_freed_context``
+     - With ``DEADLINE`` at 60 on both blocks, dut_b measures on context 0,
+       whose parity closes in phase 63 of the next round, and a partner
+       merge on context 0 waits behind it on a free patch. The partner must
+       reserve the context and send READY at the phase 0 that follows, two
+       rounds after the measure's round.
    * - ``link_parity_report_late``
      - The partner's report of the merge's parity round, then of the split
        round, arrives one cycle after the link timeout. The owner must settle
