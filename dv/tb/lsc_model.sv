@@ -340,6 +340,7 @@ package lsc_model_pkg;
     int link_timeout_active;
     longint link_timeout_write_cycle;
     int record_timeout;
+    int record_timeout_active;
     longint record_timeout_write_cycle;
     int patch_base_shadow[NumPatches];
     int patch_count_shadow[NumPatches];
@@ -447,6 +448,9 @@ package lsc_model_pkg;
     longint commit_cycle_of[NumIds];
     int total_commits;
     logic [3:0] otab_loose[NumIds];
+    bit otab_owed[NumIds];
+    longint owed_from[NumIds];
+    longint owed_changed[NumIds];
     timeout_window_t timeouts[int];
     longint timeout_until;
     bit frame_loose;
@@ -554,6 +558,7 @@ package lsc_model_pkg;
       link_timeout_write_cycle = -100;
       rounds_not_counted = 0;
       record_timeout = RecordTimeoutReset;
+      record_timeout_active = RecordTimeoutReset;
       record_timeout_write_cycle = -100;
       for (int p = 0; p < NumPatches; p++) begin
         patch_base_shadow[p] = 0;
@@ -672,6 +677,9 @@ package lsc_model_pkg;
         otab_uncertain_until[i] = -1;
         commit_cycle_of[i] = -1;
         otab_loose[i] = '0;
+        otab_owed[i] = 1'b0;
+        owed_from[i] = Never;
+        owed_changed[i] = cycle;
       end
       timeouts.delete();
       timeout_until = -100;
@@ -1678,10 +1686,14 @@ package lsc_model_pkg;
                    RetiredOutcome
                    ));
         end else if (cycle > otab_uncertain_until[id])
-          compare_read(
-              $sformatf("OUTCOME[%0d]", id), sample.prdata, {
-              28'h0, otab_unreliable[id], otab_outcome[id], otab_committed[id], otab_in_flight[id]},
-              32'hF & ~32'(otab_loose[id]));
+          compare_read($sformatf("OUTCOME[%0d]", id), sample.prdata, {
+                       27'h0,
+                       otab_owed[id],
+                       otab_unreliable[id],
+                       otab_outcome[id],
+                       otab_committed[id],
+                       otab_in_flight[id]
+                       }, (cycle - owed_changed[id] > 2 ? 32'h1F : 32'hF) & ~32'(otab_loose[id]));
       end else if (a >= RegMap && a < RegMap + 12'h200) begin
         int k;
         k = int'((a - RegMap) >> 2);
@@ -1703,7 +1715,7 @@ package lsc_model_pkg;
                ));
     endfunction
 
-    // The design commits the operations of a timeout by phase 32, so
+    // The design commits the operations of a timeout by phase 48, so
     // registers that they change are not compared until then
     function bit timeout_settling();
       return cycle <= timeout_until + 4;
@@ -1913,8 +1925,7 @@ package lsc_model_pkg;
         else begin
           record_timeout = int'(value[11:0]);
           record_timeout_write_cycle = cycle;
-          if (running && (phase == 63 || phase == 0))
-            note("RECORD_TIMEOUT written in phase 63 or 0");
+          if (value[31]) clear_owed();
         end
       end else if (a >= RegPatchRange && a < RegPatchRange + 12'h040) begin
         int p;
@@ -2103,7 +2114,8 @@ package lsc_model_pkg;
       if ((two_patch && role != RolePartner) || opcode == OpMeasure) begin
         int id;
         id = int'(word[51:44]);
-        if (otab_in_flight[id] || commit_cycle_of[id] == cycle) return RefuseIdBusy;
+        if (otab_in_flight[id] || otab_owed[id] || commit_cycle_of[id] == cycle)
+          return RefuseIdBusy;
       end
       if (opcode == OpCond) begin
         int condition;
@@ -2398,6 +2410,7 @@ package lsc_model_pkg;
       // Shadowed configuration
       if (deadline_write_cycle < cycle - 1) deadline_active = deadline_shadow;
       if (link_timeout_write_cycle < cycle - 1) link_timeout_active = link_timeout;
+      if (record_timeout_write_cycle < cycle) record_timeout_active = record_timeout;
       if (patch_table_pending && patch_write_cycle < cycle - 1) begin
         // The table waits while the frame of this round was still being sent
         // in phase 63
@@ -3372,7 +3385,7 @@ package lsc_model_pkg;
       ops[id].closed = 1'b1;
       ops[id].close_cycle = cycle;
       if (ops[id].final_in && !ops[id].commit_scheduled) schedule_commit(id, cycle + 1, 1'b0);
-      if (ops[id].timed_out && timeout_until < cycle + 33) timeout_until = cycle + 33;
+      if (ops[id].timed_out && timeout_until < cycle + 48) timeout_until = cycle + 48;
     endfunction
 
     function void observe_events(input port_sample_t sample);
@@ -3439,6 +3452,11 @@ package lsc_model_pkg;
         decoder_error("session");
         return;
       end
+      if (record[8] && otab_owed[id] && cycle >= owed_from[id]) begin
+        note($sformatf("final record %08h clears the owed bit of ID %0d", record, id));
+        otab_owed[id] = 1'b0;
+        owed_changed[id] = cycle;
+      end
       if (timeouts.exists(id) && timeouts[id].first <= cycle && cycle <= timeouts[id].last) begin
         record_at_timeout(id, record);
         return;
@@ -3474,8 +3492,8 @@ package lsc_model_pkg;
     endfunction
 
     // Commit every operation whose final record is still missing at phase 0
-    // of round q+1+T. The model commits them all at once, ahead of the
-    // design, which has until phase 32, and compares nothing that they
+    // of round q+1+T or later. The model commits them all at once, ahead of
+    // the design, which has until phase 48, and compares nothing that they
     // change until then.
     function void record_timeouts(longint k);
       int due[$];
@@ -3484,7 +3502,8 @@ package lsc_model_pkg;
               id
           ) && !(retire_windows.exists(
               id
-          ) && !retire_windows[id].committed) && k >= ops[id].last_active + 1 + record_timeout)
+          ) && !retire_windows[id].committed) &&
+              k >= ops[id].last_active + 1 + record_timeout_active)
         due.push_back(id);
       foreach (due[i]) begin
         int id;
@@ -3496,11 +3515,11 @@ package lsc_model_pkg;
                round_number(
                    ops[id].last_active
                ),
-               record_timeout
+               record_timeout_active
                ));
         timeouts[id] = '{
             first: cycle,
-            last: cycle + 33,
+            last: cycle + 48,
             reliable_otherwise: !ops[id].unreliable,
             target: ops[id].target,
             pauli: ops[id].pauli
@@ -3509,14 +3528,24 @@ package lsc_model_pkg;
         ops[id].unreliable = 1'b1;
         ops[id].final_in = 1'b1;
         ops[id].final_cycle = cycle;
+        otab_owed[id] = 1'b1;
+        owed_from[id] = cycle;
         count(CntRecordTimeout);
         raise(IrqDecoder);
         total_timeouts++;
-        if (timeout_until < cycle + 33) timeout_until = cycle + 33;
+        if (timeout_until < cycle + 48) timeout_until = cycle + 48;
         if (ops[id].closed) begin
           commit(id, 1'b0);
-          otab_uncertain_until[id] = cycle + 37;
+          otab_uncertain_until[id] = cycle + 52;
         end
+      end
+    endfunction
+
+    function void clear_owed();
+      for (int i = 0; i < NumIds; i++)
+      if (otab_owed[i]) begin
+        otab_owed[i] = 1'b0;
+        owed_changed[i] = cycle;
       end
     endfunction
 

@@ -108,7 +108,12 @@ function automatic bit spec_field(string register, string field, output int shif
     "START_ROUND": if (field == "ROUND") {shift, width} = {32'd0, 32'd16};
     "DEADLINE": if (field == "D") {shift, width} = {32'd0, 32'd6};
     "LINK_TIMEOUT": if (field == "CYCLES") {shift, width} = {32'd0, 32'd8};
-    "RECORD_TIMEOUT": if (field == "ROUNDS") {shift, width} = {32'd0, 32'd12};
+    "RECORD_TIMEOUT":
+    case (field)
+      "ROUNDS": {shift, width} = {32'd0, 32'd12};
+      "CLEAR_OWED": shift = 31;
+      default: ;
+    endcase
     "STATUS":
     case (field)
       "ROUND": {shift, width} = {32'd0, 32'd16};
@@ -177,6 +182,7 @@ function automatic bit spec_field(string register, string field, output int shif
       "COMMITTED": shift = 1;
       "OUTCOME": shift = 2;
       "UNRELIABLE": shift = 3;
+      "OWED": shift = 4;
       default: ;
     endcase
     "MAP":
