@@ -71,8 +71,8 @@ endtask
 task automatic check_timeout_edges(input int side, input int id, input longint due);
   wait_cycle_at(side, due - 1, 58);
   expect_outcome(side, id, 4'b0001, 4'b0011, "before phase 0 of its timeout round");
-  wait_cycle_at(side, due, 34);
-  expect_outcome(side, id, 4'b1010, 4'b1011, "at phase 34 of its timeout round");
+  wait_cycle_at(side, due, 50);
+  expect_outcome(side, id, 4'b1010, 4'b1011, "at phase 50 of its timeout round");
   $display("%s: block %0d ID %0d timed out in round %0d", test_name, side, id,
            model[side].round_number(due));
 endtask
@@ -106,7 +106,7 @@ task automatic withheld_side(input int side, input int record_timeout);
   if (due_1 <= due_3) begin
     check_timeout_edges(side, 1, due_1);
     if (due_3 > due_1) check_timeout_edges(side, 3, due_3);
-    else expect_outcome(side, 3, 4'b1010, 4'b1011, "at phase 34 of its timeout round");
+    else expect_outcome(side, 3, 4'b1010, 4'b1011, "at phase 50 of its timeout round");
   end else begin
     check_timeout_edges(side, 3, due_3);
     check_timeout_edges(side, 1, due_1);
@@ -333,7 +333,8 @@ function automatic int stall_free_id(int side);
     int id;
     id = stall_next_id[side];
     stall_next_id[side] = stall_next_id[side] % 255 + 1;
-    if (!model[side].otab_in_flight[id] && model[side].commit_cycle_of[id] < cycle - RoundCycles
+    if (!model[side].otab_in_flight[id] && !model[side].otab_owed[id]
+        && model[side].commit_cycle_of[id] < cycle - RoundCycles
         && !model[side].ops.exists(
             id
         ))
@@ -452,7 +453,7 @@ endtask
 // at phase 0 of the GO round, and dut_b resets so that its HELLO cancels the
 // GO in phase 10 of that round, while the timeouts commit. The retire must
 // still commit within RetireWaitMax cycles of waiting, and every held
-// measure by phase 32.
+// measure by phase 48.
 task automatic timeout_beside_retire_test();
   int held_patches [$] = '{1, 2, 3, 4, 7};
   int held_contexts[$] = '{1, 2, 3};
@@ -505,9 +506,9 @@ task automatic timeout_beside_retire_test();
   reset_window(1, index_cycle(0, go_index, 2), hello - 2);
   if (wire_count(0, KindGo, 0, index_cycle(0, go_index, 0), hello) == 0)
     fail("dut_a sent no GO in the round after the READY");
-  wait_cycle_at(0, go_index, 34);
+  wait_cycle_at(0, go_index, 50);
   for (int id = first_id; id < first_id + 8; id++)
-    expect_outcome(0, id, 4'b1010, 4'b1011, "at phase 34 of the timeout round");
+    expect_outcome(0, id, 4'b1010, 4'b1011, "at phase 50 of the timeout round");
   expect_retired(0, 1, 4, "merge whose GO the HELLO cancelled");
   wait_cycles(8);
   merge_commit = commit_before_issue(0, 8'hA1);
@@ -598,6 +599,9 @@ task automatic saturation_pusher(input int side, input int count);
         id
     ) || model[side].commit_cycle_of[id] >= cycle - RoundCycles)
     @(posedge clk);
+
+    // Clear the owed bits, because no record will ever come
+    if (model[side].otab_owed[id]) write_reg(side, RegRecordTimeout, 32'h8000_0001);
     push(side, instr_measure(patch, 0, ctx, id, patch, PauliI));
     saturation_ops++;
     if (saturation_ops % 8192 == 0)
@@ -640,6 +644,409 @@ task automatic test_record_timeout_saturation();
   drain_log(0);
 endtask
 
+//--------------------------------------------------------------------------
+// RECORD_TIMEOUT lowered while operations wait
+//--------------------------------------------------------------------------
+
+task automatic expect_owed(input int side, input int id, input bit owed, input string when);
+  logic [31:0] data;
+  read_reg(side, RegOutcome + 12'(4 * id), data);
+  $display("%s: block %0d OUTCOME[%0d] reads %02h %s", test_name, side, id, data[4:0], when);
+  if (data[4] !== owed)
+    fail($sformatf(
+         "block %0d: OUTCOME[%0d] reads %02h %s, expected owed %0d", side, id, data[4:0], when, owed
+         ));
+endtask
+
+// Write RECORD_TIMEOUT so that the write completes in the given cycle
+task automatic write_timeout_at(input int side, input logic [31:0] value, input longint at);
+  logic   err;
+  longint done;
+  while (cycle < at - 2) @(negedge clk);
+  apb_write(side, RegRecordTimeout, value, err);
+  wait_cycles(2);
+  done = model[side].record_timeout_write_cycle;
+  if (err !== 1'b0) fail($sformatf("block %0d: RECORD_TIMEOUT write failed", side));
+  if (done != at)
+    fail($sformatf(
+         "block %0d: the RECORD_TIMEOUT write completed in cycle %0d, the test needs cycle %0d",
+         side,
+         done,
+         at
+         ));
+endtask
+
+// IDs 1 to 4 get no record at RECORD_TIMEOUT 256. Twenty rounds after they
+// close, RECORD_TIMEOUT drops to 5, so all four time out at the next phase
+// 0. ID 5 is then pushed, and a write of 6 that completes in the phase-0
+// cycle of the round in which ID 5 has waited 6 rounds applies one round
+// later.
+task automatic lowered_side(input int side);
+  longint last[int];
+  longint latest, due, due_5;
+  for (int id = 1; id <= 4; id++) wait_granted(side, id, last[id]);
+  latest = 0;
+  foreach (last[id]) if (last[id] > latest) latest = last[id];
+
+  // Lower the timeout mid-round
+  wait_cycle_at(side, latest + 1 + 20, 30);
+  write_reg(side, RegRecordTimeout, 32'd5);
+  due = latest + 1 + 21;
+  $display("%s: block %0d RECORD_TIMEOUT 5 written in round %0d, timeouts due in round %0d",
+           test_name, side, model[side].round_number(due - 1), model[side].round_number(due));
+  wait_cycle_at(side, due - 1, 58);
+  for (int id = 1; id <= 4; id++)
+    expect_outcome(side, id, 4'b0001, 4'b0011, "before the lowered timeout");
+  wait_cycle_at(side, due, 50);
+  for (int id = 1; id <= 4; id++) begin
+    expect_outcome(side, id, 4'b1010, 4'b1011, "at phase 50 of the lowered timeout");
+    expect_owed(side, id, 1'b1, "after the lowered timeout");
+  end
+  expect_counter(side, RegCntRecordTimeout, 4, "CNT_RECORD_TIMEOUT");
+
+  // A write in the phase-0 cycle applies from the next phase 0
+  write_reg(side, RegRecordTimeout, 32'd256);
+  withhold_records(side, 5);
+  intend_random(side, 5, 1);
+  intents[side][5].expect_unreliable = 1'b1;
+  push(side, instr_measure(6, 0, 3, 5, 6, PauliI));
+  wait_granted(side, 5, last[5]);
+  due_5 = last[5] + 1 + 6;
+  write_timeout_at(side, 32'd6, index_cycle(side, due_5, 0));
+  wait_cycle_at(side, due_5, 50);
+  expect_outcome(side, 5, 4'b0001, 4'b0011, "after a write of 6 in its phase-0 cycle");
+  wait_cycle_at(side, due_5 + 1, 50);
+  expect_outcome(side, 5, 4'b1010, 4'b1011, "one round after the write in the phase-0 cycle");
+  expect_owed(side, 5, 1'b1, "after its timeout");
+  expect_counter(side, RegCntRecordTimeout, 5, "CNT_RECORD_TIMEOUT");
+endtask
+
+task automatic test_lowered_timeout();
+  prepare_records(20);
+  max_cycles = 400_000;
+  for (int side = 0; side < NumBlocks; side++) begin
+    for (int id = 1; id <= 4; id++) begin
+      push(side, instr_measure(2 * (id - 1) + 1, 0, id - 1, id, 2 * (id - 1) + 1, PauliI));
+      intend_random(side, id, 1);
+      intents[side][id].expect_unreliable = 1'b1;
+      withhold_records(side, id);
+    end
+  end
+  run_blocks();
+  fork
+    lowered_side(0);
+    lowered_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// Owed IDs
+//--------------------------------------------------------------------------
+
+task automatic expect_refuse(input int side, input int reason, input string what);
+  logic [31:0] data;
+  read_reg(side, RegQueue, data);
+  if (int'(data[18:16]) != reason)
+    fail($sformatf(
+         "block %0d: QUEUE.REFUSE reads %0d after %s, expected %0d", side, data[18:16], what, reason
+         ));
+endtask
+
+// Time out a measure of an ID that gets no record
+task automatic time_out_measure(input int side, input int id, input int patch, input int ctx);
+  longint last;
+  withhold_records(side, id);
+  intend_random(side, id, 1);
+  intents[side][id].expect_unreliable = 1'b1;
+  push(side, instr_measure(patch, 0, ctx, id, patch, PauliI));
+  wait_granted(side, id, last);
+  wait_cycle_at(side, last + 1 + 3, 50);
+  expect_outcome(side, id, 4'b1010, 4'b1011, "after its timeout");
+  expect_owed(side, id, 1'b1, "after its timeout");
+  release_records_of(side, id);
+endtask
+
+// Push the ID again, which must be accepted, and let it commit reliable
+task automatic measure_again(input int side, input int id, input int patch, input int ctx);
+  longint last;
+  intend(side, id, 1'(draw(side, 2)), draw(side, 3), 1'b0, 1'b0, 1, 1);
+  push(side, instr_measure(patch, 0, ctx, id, patch, PauliI));
+  wait_granted(side, id, last);
+  while (model[side].ops.exists(id)) @(posedge clk);
+  wait_cycles(8);
+  expect_outcome(side, id, {1'b0, intents[side][id].outcome, 2'b10}, 4'b1111,
+                 "after it was pushed again");
+  expect_owed(side, id, 1'b0, "after it was pushed again");
+endtask
+
+// ID 1 times out and is owed. A push of ID 1 is refused as ID busy until a
+// late final record, which is dropped and counted, clears the bit. ID 2
+// times out and is cleared by CLEAR_OWED.
+task automatic owed_side(input int side);
+  int errors;
+  logic [31:0] data, timed_out;
+  time_out_measure(side, 1, 1, 0);
+  read_reg(side, RegOutcome + 12'(4 * 1), timed_out);
+  push(side, instr_measure(1, 0, 0, 1, 1, PauliI), 1'b0);
+  expect_refuse(side, RefuseIdBusy, "a push of owed ID 1");
+  expect_owed(side, 1, 1'b1, "after the refused push");
+
+  // Late final record
+  wait_phase_window(side, 20, 30);
+  read_reg(side, RegCntDecoderErr, data);
+  errors = int'(data);
+  queue_record(side, correction(1, 1'b1, 1'b1, 1'b0, 1'b0, session_of[side]));
+  wait_records_idle(side);
+  wait_cycles(4);
+  expect_counter(side, RegCntDecoderErr, errors + 1, "CNT_DECODER_ERR after the late record");
+  expect_owed(side, 1, 1'b0, "after its late final record");
+  expect_outcome(side, 1, timed_out[3:0], 4'b1111,
+                 "after its late final record, which must be dropped");
+  measure_again(side, 1, 1, 0);
+
+  // CLEAR_OWED
+  time_out_measure(side, 2, 3, 1);
+  push(side, instr_measure(3, 0, 1, 2, 3, PauliI), 1'b0);
+  expect_refuse(side, RefuseIdBusy, "a push of owed ID 2");
+  write_reg(side, RegRecordTimeout, 32'h8000_0003);
+  read_reg(side, RegRecordTimeout, data);
+  if (data != 32'd3)
+    fail($sformatf("block %0d: RECORD_TIMEOUT reads %08h after CLEAR_OWED, expected 3", side, data
+         ));
+  expect_owed(side, 2, 1'b0, "after CLEAR_OWED");
+  measure_again(side, 2, 3, 1);
+endtask
+
+task automatic test_owed();
+  prepare_records(20, 3);
+  run_blocks();
+  fork
+    owed_side(0);
+    owed_side(1);
+  join
+endtask
+
+// A final record of ID 1 with another session number is dropped and leaves
+// the owed bit set, and a push of ID 1 is still refused
+task automatic owed_session_side(input int side);
+  int errors;
+  logic [31:0] data;
+  time_out_measure(side, 1, 5, 2);
+  wait_phase_window(side, 20, 30);
+  read_reg(side, RegCntDecoderErr, data);
+  errors = int'(data);
+  queue_record(side, correction(1, 1'b1, 1'b1, 1'b0, 1'b0, 32'(session_of[side] ^ 8'h01)));
+  wait_records_idle(side);
+  wait_cycles(4);
+  expect_counter(side, RegCntDecoderErr, errors + 1, "CNT_DECODER_ERR after the stale record");
+  expect_owed(side, 1, 1'b1, "after a final record of another session");
+  push(side, instr_measure(5, 0, 2, 1, 5, PauliI), 1'b0);
+  expect_refuse(side, RefuseIdBusy, "a push of owed ID 1 after the stale record");
+
+  // The running session clears it
+  queue_record(side, correction(1, 1'b1, 1'b0, 1'b0, 1'b0, session_of[side]));
+  wait_records_idle(side);
+  wait_cycles(4);
+  expect_owed(side, 1, 1'b0, "after a final record of the running session");
+  measure_again(side, 1, 5, 2);
+endtask
+
+task automatic test_owed_session();
+  prepare_records(20, 3);
+  run_blocks();
+  fork
+    owed_session_side(0);
+    owed_session_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// Records beside a burst of timeouts
+//--------------------------------------------------------------------------
+
+// IDs 10 to 17 get no record and time out together at phase 0 of round R,
+// after a lowered RECORD_TIMEOUT. IDs 20 to 23 closed later, and their final
+// records are sent back to back from the phase-0 cycle of round R. Each must
+// commit at the edge after its record, ahead of the timeouts, and the
+// non-Pauli conditional that each decides must be valid on the issue port
+// in the cycle after edge 2.
+int burst_tag_base = 8'hB0;
+
+function automatic int withheld_for(int side, int id);
+  int count;
+  count = 0;
+  for (int i = 0; i < records_withheld(side); i++) begin
+    logic [31:0] record;
+    record = side == 0 ? dec_a.records_withheld[i] : dec_b.records_withheld[i];
+    if (int'(record[7:0]) == id) count++;
+  end
+  return count;
+endfunction
+
+task automatic burst_side(input int side);
+  longint last[int];
+  longint latest, earliest, due;
+  int timeout;
+  for (int id = 10; id <= 17; id++) wait_granted(side, id, last[id]);
+  for (int id = 20; id <= 23; id++) wait_granted(side, id, last[id]);
+  latest   = 0;
+  earliest = '1 >> 1;
+  for (int id = 10; id <= 17; id++) if (last[id] > latest) latest = last[id];
+  for (int id = 20; id <= 23; id++) if (last[id] < earliest) earliest = last[id];
+  if (earliest <= latest) begin
+    fail($sformatf("block %0d: IDs 20 to 23 did not close after IDs 10 to 17", side));
+    return;
+  end
+  for (int id = 20; id <= 23; id++) while (withheld_for(side, id) == 0) @(posedge clk);
+  for (int id = 20; id <= 23; id++) release_records_of(side, id);
+
+  // Lower the timeout so that IDs 10 to 17 time out at phase 0 of round due
+  due = earliest + 4;
+  timeout = int'(due - latest - 1);
+  wait_cycle_at(side, due - 1, 20);
+  write_reg(side, RegRecordTimeout, 32'(timeout));
+  $display("%s: block %0d RECORD_TIMEOUT %0d, eight timeouts in round %0d", test_name, side,
+           timeout, model[side].round_number(due));
+
+  // Final records from the phase-0 cycle on
+  wait_cycle_at(side, due - 1, 63);
+  @(posedge clk);
+  for (int id = 20; id <= 23; id++)
+    queue_record(side, correction(id, 1'b1, 1'b0, 1'b0, 1'b0, session_of[side]));
+  wait_records_idle(side);
+  for (int id = 20; id <= 23; id++) check_record_cycle(side, id, index_cycle(side, due, id - 20));
+
+  wait_cycle_at(side, due, 50);
+  for (int id = 10; id <= 17; id++) begin
+    expect_outcome(side, id, 4'b1010, 4'b1011, "at phase 50 of the burst");
+    expect_owed(side, id, 1'b1, "after the burst");
+  end
+  for (int id = 20; id <= 23; id++) begin
+    expect_outcome(side, id, {1'b0, intents[side][id].outcome, 2'b10}, 4'b1111,
+                   "after its record in the burst");
+    expect_owed(side, id, 1'b0, "after its record in the burst");
+  end
+
+  // Issue of each conditional
+  for (int id = 20; id <= 23; id++) begin
+    longint issued;
+    issued = -1;
+    for (int i = 0; i < issue_count(side); i++)
+    if (int'(issue_beat(side, i) [15:8]) == burst_tag_base + id)
+      issued = issue_valid_cycle(side, i);
+    $display("%s: block %0d the conditional on ID %0d is valid in phase %0d", test_name, side, id,
+             issued - index_cycle(side, due, 0));
+    if (issued != index_cycle(side, due, id - 20) + 3)
+      fail($sformatf(
+           "block %0d: the conditional on ID %0d is valid in cycle %0d, expected %0d",
+           side,
+           id,
+           issued,
+           index_cycle(
+               side, due, id - 20
+           ) + 3
+           ));
+  end
+  expect_counter(side, RegCntRecordTimeout, 8, "CNT_RECORD_TIMEOUT");
+  expect_counter(side, RegCntDecoderErr, 0, "CNT_DECODER_ERR");
+endtask
+
+task automatic burst_pushes(input int side);
+  for (int id = 10; id <= 17; id++) begin
+    int ctx;
+    ctx = (id - 10) % NumContexts;
+    push(side, instr_measure(2 * ctx + 1, 0, ctx, id, 2 * ctx + 1, PauliI));
+    intend_random(side, id, 1);
+    intents[side][id].expect_unreliable = 1'b1;
+    withhold_records(side, id);
+  end
+  while (!model[side].ops.exists(17)) @(posedge clk);
+  for (int id = 20; id <= 23; id++) begin
+    int ctx;
+    bit outcome;
+    ctx = id - 20;
+    outcome = 1'(draw(side, 2));
+    withhold_records(side, id);
+    intend(side, id, outcome, 0, 1'b0, 1'b0, 1, 1);
+    push(side, instr_measure(2 * ctx, 0, ctx, id, 2 * ctx, PauliI));
+    push(side, instr_cond_gate(
+         2 * ctx, id, 0, outcome ? CondIf1 : CondIf0, GateS, burst_tag_base + id));
+  end
+endtask
+
+task automatic test_burst_records();
+  prepare_records(20);
+  max_cycles = 300_000;
+  run_blocks();
+  fork
+    begin
+      burst_pushes(0);
+      burst_side(0);
+    end
+    begin
+      burst_pushes(1);
+      burst_side(1);
+    end
+  join
+endtask
+
+//--------------------------------------------------------------------------
+// Clearing CNT_RECORD_TIMEOUT and IRQ_STATUS around a timeout commit
+//--------------------------------------------------------------------------
+
+// A timeout commit is counted in the cycle after its commit edge, which is
+// phase 2 at the earliest and phase 49 at the latest. Clears that complete
+// by phase 1 of the timeout round leave the count and the cause, and clears
+// from phase 53 on remove them.
+task automatic clear_side(input int side);
+  longint last, due;
+  logic [31:0] data;
+  withhold_records(side, 1);
+  wait_granted(side, 1, last);
+  due = last + 1 + 3;
+  wait_cycle_at(side, due - 1, 58);
+  write_reg(side, RegIrqStatus, 32'h7F);
+  write_reg(side, RegCntRecordTimeout, 32'h0);
+  if (cycle > index_cycle(side, due, 1))
+    fail($sformatf("block %0d: the clears ended in cycle %0d, after phase 1", side, cycle));
+  wait_cycle_at(side, due, 56);
+  expect_counter(side, RegCntRecordTimeout, 1,
+                 "CNT_RECORD_TIMEOUT after a clear before the commit");
+  read_reg(side, RegIrqStatus, data);
+  if (!data[IrqDecoder])
+    fail($sformatf("block %0d: the decoder cause was cleared before the timeout commit", side));
+
+  // Clears after the latest event
+  withhold_records(side, 2);
+  push(side, instr_measure(3, 0, 1, 2, 3, PauliI));
+  wait_granted(side, 2, last);
+  due = last + 1 + 3;
+  wait_cycle_at(side, due, 53);
+  write_reg(side, RegCntRecordTimeout, 32'h0);
+  write_reg(side, RegIrqStatus, 32'h7F);
+  expect_counter(side, RegCntRecordTimeout, 0, "CNT_RECORD_TIMEOUT after a clear from phase 53");
+  read_reg(side, RegIrqStatus, data);
+  if (data[IrqDecoder])
+    fail($sformatf("block %0d: the decoder cause is still set after a clear from phase 53", side));
+  expect_outcome(side, 2, 4'b1010, 4'b1011, "after its timeout");
+endtask
+
+task automatic test_clear_around_timeout();
+  prepare_records(20, 3);
+  for (int side = 0; side < NumBlocks; side++) begin
+    push(side, instr_measure(1, 0, 0, 1, 1, PauliI));
+    intend_random(side, 1, 1);
+    intend_random(side, 2, 1);
+    intents[side][1].expect_unreliable = 1'b1;
+    intents[side][2].expect_unreliable = 1'b1;
+  end
+  run_blocks();
+  fork
+    clear_side(0);
+    clear_side(1);
+  join
+endtask
+
 `LSC_TEST("record_withheld_t1", test_withheld(1);)
 `LSC_TEST("record_withheld_reset", test_withheld(RecordTimeoutReset);)
 `LSC_TEST("record_withheld_mid", test_withheld(37);)
@@ -651,3 +1058,8 @@ endtask
 `LSC_TEST("record_timeout_beside_retire", timeout_beside_retire_test();)
 `LSC_TEST("record_timeout_regs", test_record_timeout_regs();)
 `LSC_TEST("record_timeout_saturation", test_record_timeout_saturation();)
+`LSC_TEST("record_timeout_lowered", test_lowered_timeout();)
+`LSC_TEST("record_owed_push", test_owed();)
+`LSC_TEST("record_owed_session", test_owed_session();)
+`LSC_TEST("record_timeout_burst", test_burst_records();)
+`LSC_TEST("record_timeout_clear", test_clear_around_timeout();)
