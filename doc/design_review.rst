@@ -246,7 +246,9 @@ written.
        round closed times out and commits as if the record had come then, with
        the unreliable flag set. The timeout raises the decoder cause and counts in
        ``CNT_RECORD_TIMEOUT``.
-     - pending
+     - ``record_withheld_t1``, ``record_withheld_mid``,
+       ``record_withheld_reset``, ``record_stall``,
+       ``record_timeout_beside_retire``
    * - 27
      - After a reset of the decoder alone, or in a window over capacity, the
        decoder sends a final record with no flip for an operation that it did
@@ -255,7 +257,9 @@ written.
      - The decoder sets the not-decoded bit (bit 12) in every record of an
        operation that it did not decode, and a record taken with that bit
        makes its operation unreliable.
-     - pending
+     - ``not_decoded_final``, ``not_decoded_not_final``,
+       ``not_decoded_all`` (controller), ``records_not_decoded``
+       (decoder)
    * - 28
      - With ``RECORD_TIMEOUT`` at 256, a measure with ID 5 has its active
        round in round 100, and the host holds the decoder's output back from
@@ -268,7 +272,7 @@ written.
        a push of an owed ID is refused as ID busy. A final record of the ID in
        the running session is dropped and clears the bit, and a write of 1 to
        ``RECORD_TIMEOUT.CLEAR_OWED`` clears every owed bit.
-     - pending
+     - ``record_owed_push``, ``record_owed_session``
    * - 29
      - In the case of row 28 without the reuse, the measure commits in round
        357 and its correction arrives in round 401 and is dropped, so the
@@ -280,7 +284,7 @@ written.
        flight until its record comes would bring back the hang of row 26, so
        it commits with the unreliable flag, the late record is dropped and
        counted, and row 28 keeps that record away from a later operation.
-     - pending
+     - ``record_owed_push``, ``record_withheld_t1``
    * - 30
      - An operation is stranded by a reset of the decoder, and software then
        lowers ``RECORD_TIMEOUT`` from 256 to 64 after 110 rounds. A count that
@@ -291,7 +295,7 @@ written.
        lowered timeout times out every waiting operation that it has passed
        at the next phase 0. A write completed in a phase-0 cycle applies from
        the next phase 0.
-     - pending
+     - ``record_timeout_lowered``
    * - 31
      - Fifteen operations time out at one phase 0, and the final record of
        another is accepted in phase 2 and decides an armed non-Pauli
@@ -304,7 +308,7 @@ written.
        before any timed-out one, and retires keep their edges. The timeouts
        take the other cycles and all commit by phase 48 (by phase 33 in this
        design).
-     - pending
+     - ``record_timeout_burst``, ``record_timeout_beside_retire``
 
 Decoder
 =======

@@ -90,7 +90,7 @@ Features and tests
      - ``records_interleaved``, ``correction_after_split``,
        ``decoder_errors``, ``session_stale_record``
    * - Record timeout: withheld records at ``RECORD_TIMEOUT`` 1, 37 and
-       the reset value, the commit by phase 32, and a record after it
+       the reset value, the commit by phase 48, and a record after it
      - ``record_withheld_t1``, ``record_withheld_mid``,
        ``record_withheld_reset``
    * - Record timeout: final records in the phase-0 cycle of the timeout
@@ -99,6 +99,22 @@ Features and tests
    * - Record timeout of eight operations in the round in which a HELLO
        cancels a GO, so that the retire waits beside the timeouts
      - ``record_timeout_beside_retire``
+   * - Record timeout of eight operations at one phase 0 while the final
+       records of four others are accepted in phases 0 to 3. Each of the four
+       commits at the edge after its record, and the non-Pauli conditional
+       that it decides is valid on the issue port in the cycle after edge 2
+     - ``record_timeout_burst``
+   * - ``RECORD_TIMEOUT`` lowered from 256 to 5 after four operations have
+       waited 21 rounds, so all four time out at the next phase 0, and a
+       write completed in a phase-0 cycle, which applies one round later
+     - ``record_timeout_lowered``
+   * - Owed IDs: ``OUTCOME`` bit 4 after a timeout, a push of the ID refused
+       as ID busy, a late final record dropped and counted that clears the
+       bit, ``CLEAR_OWED``, and the ID pushed again and committed as reliable
+     - ``record_owed_push``
+   * - Owed IDs: a final record with another session number is dropped and
+       leaves the bit set, and one of the running session clears it
+     - ``record_owed_session``
    * - Record timeout after a decoder stall of 40 rounds, with a measure on
        every context whenever the queue has room: every operation commits
        once, and a measure pushed during the stall commits
@@ -107,6 +123,10 @@ Features and tests
        clear and saturation
      - ``record_timeout_regs``, ``record_withheld_t1``,
        ``record_timeout_saturation``
+   * - Clears of ``CNT_RECORD_TIMEOUT`` and ``IRQ_STATUS`` that complete by
+       phase 1 of the timeout round leave the count and the decoder cause,
+       and clears from phase 53 on remove them
+     - ``record_timeout_clear``
    * - Not-decoded records, on the final record, on the others and on all,
        and the unreliable flag of a conditional on such an operation
      - ``not_decoded_final``, ``not_decoded_not_final``, ``not_decoded_all``
