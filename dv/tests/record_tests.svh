@@ -638,7 +638,9 @@ task automatic test_record_timeout_saturation();
   write_reg(0, RegCntRecordTimeout, 32'h0);
   expect_counter(0, RegCntRecordTimeout, 0, "CNT_RECORD_TIMEOUT after a write");
   saturation_pusher(0, 3);
-  while (model[0].operations_open() > 0) @(posedge clk);
+
+  // Wait for the grants too, because a queued measure is not yet open
+  while (model[0].queued_instructions() > 0 || model[0].operations_open() > 0) @(posedge clk);
   wait_phase_window(0, 40, 44);
   expect_counter(0, RegCntRecordTimeout, 3, "CNT_RECORD_TIMEOUT after three more");
   drain_log(0);
