@@ -112,9 +112,8 @@ module lsc_sched_grant
   // its split round settles, and how many do so at this phase 0
   logic    [  NumPairs-1:0] grant_own;
   logic    [  NumPairs-1:0] own_sure;
-  logic    [ CountBits-1:0] own_before    [  NumPairs];
+  logic    [ CountBits : 0] own_taken     [  NumPairs];
   logic    [ CountBits-1:0] older_take    [NumPatches];
-  logic    [ CountBits-1:0] held_q;
   logic    [    NumCtx : 0] own_room      [  NumPairs];
   logic    [  NumPairs-1:0] own_held;
   logic    [  NumPairs-1:0] own_freed;
@@ -233,7 +232,7 @@ module lsc_sched_grant
       .split_sel    (split_sel),
       .older_late   (older_late),
       .own_sure     (own_sure),
-      .own_before   (own_before),
+      .own_taken    (own_taken),
       .older_take   (older_take),
       .held_entries (held_count),
       .retire_req   (retire_req),
@@ -267,15 +266,11 @@ module lsc_sched_grant
     end
   end
 
-  // Hold the place of every granted own split. The count is registered,
-  // because own splits are granted only at phase 0 and the count is read
-  // only there.
+  // Hold the place of every granted own split
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       own_held <= '0;
-      held_q   <= '0;
     end else begin
-      held_q <= held_count;
       for (int k = 0; k < NumPairs; k++) begin
         if (grant_split[k] && grant_own[k]) begin
           own_held[k] <= 1'b1;
@@ -308,9 +303,7 @@ module lsc_sched_grant
     end
     for (int k = 0; k < NumPairs; k++) begin
       for (int r = 0; r <= NumCtx; r++) begin
-        logic [RoomW-1:0] taken;
-        taken = RoomW'(own_before[k]) + RoomW'(held_q);
-        own_room[k][r] = taken < RoomW'(alloc.free_count) + RoomW'(r);
+        own_room[k][r] = RoomW'(own_taken[k]) < RoomW'(alloc.free_count) + RoomW'(r);
       end
     end
   end

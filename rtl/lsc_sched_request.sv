@@ -44,7 +44,7 @@ module lsc_sched_request
     output logic     [    NumCtx-1:0] older_late   [NumPatches],
     // Own splits of broken owner merges, ranked ahead of every request
     output logic     [  NumPairs-1:0] own_sure,
-    output logic     [           3:0] own_before   [  NumPairs],
+    output logic     [           4:0] own_taken    [  NumPairs],
     output logic     [           3:0] older_take   [NumPatches],
     input  logic     [           3:0] held_entries,
     output logic     [NumPatches-1:0] take_sel     [    NumCtx],
@@ -337,17 +337,26 @@ module lsc_sched_request
     end
   end
 
-  // Count the own splits ahead of each own split. One that a HELLO withdraws
-  // at phase 0 still counts here, because only the local requests behind a
-  // withdrawn request are owed its entry, and this keeps the count off the
-  // phase-0 path.
-  always_comb begin
-    for (int k = 0; k < NumPairs; k++) begin
-      own_before[k] = '0;
-      for (int j = 0; j < k; j++) begin
-        if (own_sure[j]) begin
-          own_before[k] += 1'b1;
+  // Count the entries held and the own splits ahead of each own split. One
+  // that a HELLO withdraws at phase 0 still counts here, because only the
+  // local requests behind a withdrawn request are owed its entry. The count
+  // is registered from the next own splits, so the phase-0 room compare
+  // starts at a flop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NumPairs; k++) begin
+        own_taken[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NumPairs; k++) begin
+        logic [4:0] taken;
+        taken = 5'(held_entries);
+        for (int j = 0; j < k; j++) begin
+          if (own_next[j]) begin
+            taken += 1'b1;
+          end
         end
+        own_taken[k] <= taken;
       end
     end
   end
