@@ -221,8 +221,11 @@ module lsc_ingest_events
     end
   end
 
+  // Load the round of the frame as soon as its last beat waits, without
+  // ev_tready. It is read only with release_valid, and the previous frame's
+  // last beat has left by then, so the early load is never seen.
   always_ff @(posedge clk) begin
-    if (slot_read) begin
+    if (count != '0 && beat_count == LastBeat) begin
       release_round <= head.round;
     end
   end
