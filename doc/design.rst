@@ -387,7 +387,8 @@ request a second count of older entry takers, which also holds the own splits
 of the decision and the places still kept, and the final stage compares that
 count with the free entries, counting a place whose context is done in the
 phase-0 cycle as free. The first count still selects the entry that the
-request takes.
+request takes. For each own split it registers the kept places and the own
+splits ahead of it in one count, so that compare also starts at a register.
 
 The grant works out ahead of the phase-0 cycle, for every possible number of
 older late takers, whether a request still finds a free entry and which entry
