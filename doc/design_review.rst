@@ -9,7 +9,7 @@ resets in the middle of an operation, and they recomputed its budgets. Only
 faults that could be shown with a failing case were reported. Rows 1 to 19 are
 those findings. Rows 20 to 25 were found later by reading the plan against the
 specification, and rows 26 and 27 by the verification of release 1.0. Rows 28
-to 31 are findings of an independent review of the record timeout and the
+to 33 are findings of an independent review of the record timeout and the
 not-decoded bit against the specifications. They are handled the same way.
 
 Each row gives the failing case, its severity, how the design avoids it, and
@@ -309,6 +309,26 @@ written.
        take the other cycles and all commit by phase 48 (by phase 33 in this
        design).
      - ``record_timeout_burst``, ``record_timeout_beside_retire``
+   * - 32
+     - A retire's edge 0 ends phase 63, a final record is accepted in phase
+       63 and another operation times out at phase 0. The interface left open
+       whether a timeout counts as an accepted record for the retire's rule
+       and for ``cor_tready``, so the retire's commit edge and ``cor_tready``
+       in phase 1 could not be predicted.
+     - minor
+     - A timeout is not a record. A retire counts a timeout commit as another
+       commit, as stated under Cross-instance merges, and ``cor_tready``
+       follows the records alone.
+     - ``record_timeout_beside_retire``
+   * - 33
+     - A write that clears ``CNT_RECORD_TIMEOUT`` or ``IRQ_STATUS`` in the
+       cycle after a timeout's commit edge gives 0 or 1, because the cycle of
+       the timeout's count and cause was not given.
+     - minor
+     - The count and the cause are events of the cycle after the commit
+       edge, under the rules for counters and causes of the Registers
+       section.
+     - ``record_timeout_clear``
 
 Decoder
 =======
