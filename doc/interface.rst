@@ -872,28 +872,27 @@ phase 0.
 A timed-out operation commits in that round as if its final record had been
 accepted in the phase-0 cycle, with the unreliable flag set: the outcome is the
 raw parity XOR every time-like flip accepted for it, and the frame flips
-accepted for it are applied. The commits of operations whose final record is
-in keep their commit edges as stated, and the timed-out operations commit one
-per cycle in the other cycles, in an order that is free, and all by phase 48
-of that round. A retire counts a timeout commit as another commit, so a
-retire that waits while one takes place commits as stated in `Cross-instance
-merges`_. Each timeout commit raises the decoder cause
-and counts in ``CNT_RECORD_TIMEOUT`` as an event of the cycle after its commit
-edge.
+accepted for it are applied. The commits of operations whose final record is in
+keep their commit edges as stated, and the timed-out operations commit one per
+cycle in the other cycles, in an order that is free, and all by phase 48 of
+that round. A retire counts a timeout commit as another commit, so a retire
+that waits while one takes place commits as stated in `Cross-instance merges`_.
+Each timeout commit raises the decoder cause and counts in
+``CNT_RECORD_TIMEOUT`` as an event of the cycle after its commit edge.
 
 A timeout commit sets the owed bit of its ID (``OUTCOME``). The ID is owed a
 record from the timeout until a final record of that ID with the running
-session number is accepted, or until
-you write 1 to ``RECORD_TIMEOUT.CLEAR_OWED``, which clears every owed bit. A
-push of an ID that is owed a record is refused as ID busy, so a late record
-can never be taken for a later operation. A record of the operation accepted
-in the phase-0 cycle of its timeout or later is dropped, before the commit as
-one whose final record was already received, and after it as one with no
-commit entry. Note that an operation that times out commits before a
-correction that may still come, which the unreliable flag marks. You should
-therefore set ``RECORD_TIMEOUT`` above the decoder's longest record latency,
-and clear the owed bits once you know that no more records will come, for
-example after a reset of the decoder.
+session number is accepted, or until you write 1 to
+``RECORD_TIMEOUT.CLEAR_OWED``, which clears every owed bit. A push of an ID
+that is owed a record is refused as ID busy, so a late record can never be
+taken for a later operation. A record of the operation accepted in the phase-0
+cycle of its timeout or later is dropped, before the commit as one whose final
+record was already received, and after it as one with no commit entry. Note
+that an operation that times out commits before a correction that may still
+come, which the unreliable flag marks. You should therefore set
+``RECORD_TIMEOUT`` above the decoder's longest record latency, and clear the
+owed bits once you know that no more records will come, for example after a
+reset of the decoder.
 
 The edge at which an operation commits is its commit edge. The outcome table
 and the outcome log take the commit at that edge, so an APB access in the
