@@ -379,6 +379,9 @@ task automatic unlisted_fields_test();
   $display("%s: pushing measures with the partner's role on the same IDs again", test_name);
   fields_measure(0, 4, 1, 2, 64, PauliX, RolePartner);
   fields_measure(1, 4, 1, 2, 72, PauliX, RolePartner);
+
+  // Let the reference model take both pushes before the settle checks
+  wait_cycles(8);
   fork
     settle(0, 30);
     settle(1, 30);
