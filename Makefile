@@ -128,8 +128,16 @@ SIMULATORS := verilator sim
 endif
 TEST_RUNS := $(shell awk '{ sub(/\#.*/, "") } NF == 2 { print $$1 "." $$2 }' \
 	$(TEST_LIST) 2> /dev/null)
+# Tests that run in the simulator alone. Each simulates over a million cycles
+# or 65,000 record timeouts, which take the unoptimized Verilator build over
+# 15 minutes, and the lines that they reach are reached by shorter tests too.
+ifeq ($(BLOCK),ctl)
+SIMULATOR_ONLY_TESTS := event_overflow_limit record_timeout_saturation
+endif
+VERILATOR_RUNS = $(filter-out $(addsuffix .%,$(SIMULATOR_ONLY_TESTS)),$(TEST_RUNS))
+runs_of = $(if $(filter verilator,$(1)),$(VERILATOR_RUNS),$(TEST_RUNS))
 RESULTS := $(foreach simulator,$(SIMULATORS), \
-	$(patsubst %,$(BUILD)/$(simulator)/runs/%.result,$(TEST_RUNS)))
+	$(patsubst %,$(BUILD)/$(simulator)/runs/%.result,$(call runs_of,$(simulator))))
 run_name = $(basename $(1))
 run_seed = $(patsubst .%,%,$(suffix $(1)))
 sim_command = $(call sim_run,$(call run_seed,$*)) \
@@ -220,7 +228,7 @@ block-elab:
 # counts as failed, so an interrupted run can never pass.
 block-test: test-inputs
 	@rm -rf $(BUILD)/sim/runs $(VERILATOR_DIR)/runs
-	@echo "test: $(words $(TEST_RUNS)) tests in the simulator and in Verilator$(if \
+	@echo "test: $(words $(TEST_RUNS)) tests in the simulator and $(words $(VERILATOR_RUNS)) in Verilator$(if \
 		$(findstring jobserver,$(MAKEFLAGS)),,, $(JOBS) at a time)"
 	@status=0; \
 	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) test-runs || status=$$?; \
@@ -306,7 +314,8 @@ declare -A has_test=()
 echo
 echo "Summary"
 for simulator in $(SIMULATORS); do
-	for run in $(TEST_RUNS); do
+	if [ $$simulator = verilator ]; then runs="$(VERILATOR_RUNS)"; else runs="$(TEST_RUNS)"; fi
+	for run in $$runs; do
 		name=$${run%.*}
 		seed=$${run##*.}
 		has_test[$$name]=1
@@ -457,7 +466,7 @@ mutant-proofs:
 
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_TARGET := 90
-VERILATOR_RESULTS := $(patsubst %,$(VERILATOR_DIR)/runs/%.result,$(TEST_RUNS))
+VERILATOR_RESULTS := $(patsubst %,$(VERILATOR_DIR)/runs/%.result,$(VERILATOR_RUNS))
 
 .PHONY: coverage verilator-runs coverage-summary
 
@@ -466,7 +475,7 @@ VERILATOR_RESULTS := $(patsubst %,$(VERILATOR_DIR)/runs/%.result,$(TEST_RUNS))
 # than the testbench build, and the missing ones run first.
 block-coverage: test-inputs
 	@$(call need,verilator_coverage)
-	@echo "coverage: $(words $(TEST_RUNS)) tests in Verilator with coverage counters"
+	@echo "coverage: $(words $(VERILATOR_RUNS)) tests in Verilator with coverage counters"
 	@mkdir -p $(COVERAGE_BUILD)
 	@status=0; \
 	$(MAKE) -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) verilator-runs || status=$$?; \
