@@ -578,6 +578,7 @@ task automatic test_record_timeout_regs();
   record_timeout_write(32'h0000_0000, 4'b0000, 1'b0, 32'hA33, "no strobe");
   record_timeout_write(32'h0000_0100, 4'b0011, 1'b0, 32'h100, "256 in bytes 0 and 1");
   record_timeout_write(32'h0000_0000, 4'b0011, 1'b1, 32'h100, "0 in bytes 0 and 1");
+  record_timeout_write(32'h8000_0000, 4'hF, 1'b1, 32'h100, "0 with CLEAR_OWED, refused whole");
   for (int side = 0; side < NumBlocks; side++)
     expect_counter(side, RegCntRecordTimeout, 0, "CNT_RECORD_TIMEOUT");
 endtask
