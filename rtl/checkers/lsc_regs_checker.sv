@@ -169,13 +169,13 @@ module lsc_regs_checker
 
   // Change RECORD_TIMEOUT only at the edge that ends its write, so that a
   // write completed in a phase-0 cycle applies from the next phase 0
-  localparam logic [4:0] KindTimeout = 5'd22;
+  localparam logic [4:0] KindRecordTimeout = 5'd22;
   localparam logic [4:0] KindOutcome = 5'd20;
 
   logic timeout_write_q;
 
   always_ff @(posedge clk) begin
-    timeout_write_q <= write && reg_kind == KindTimeout && !pslverr;
+    timeout_write_q <= write && reg_kind == KindRecordTimeout && !pslverr;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) !timeout_write_q |-> timeout_value == $past(
@@ -186,11 +186,11 @@ module lsc_regs_checker
   // Clear the owed bits on a write of 1 to CLEAR_OWED that completes without
   // an error, and read CLEAR_OWED as 0
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_owed == (write && reg_kind == KindTimeout && !pslverr && strb[3] && wdata[ClearOwedBit]))
+      clear_owed == (write && reg_kind == KindRecordTimeout && !pslverr && strb[3] && wdata[ClearOwedBit]))
   else $error("regs: CLEAR_OWED pulse %0b disagrees with the write", clear_owed);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      read && reg_kind == KindTimeout |-> prdata[31:RecordTimeoutW] == '0)
+      read && reg_kind == KindRecordTimeout |-> prdata[31:RecordTimeoutW] == '0)
   else $error("regs: RECORD_TIMEOUT read 0x%08h with a reserved bit set", prdata);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -210,7 +210,6 @@ module lsc_regs_checker
   localparam logic [4:0] KindCounter = 5'd17;
   localparam logic [4:0] KindPatchRange = 5'd18;
   localparam logic [4:0] KindPatchCfg = 5'd19;
-  localparam logic [4:0] KindRecordTimeout = 5'd22;
   localparam int unsigned CounterBeatTag = 3;
   localparam int unsigned CounterDecoderErr = 5;
 
