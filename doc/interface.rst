@@ -769,12 +769,13 @@ round whose mask frame was skipped is lost in the same way.
 Closed rounds wait for the decoder in a queue of 8. If the decoder stalls for
 longer, event frames still come one per round and in order, but a frame whose
 round did not fit in the queue has every word erased and no parity-round bits
-or operation IDs. The block counts at most 16,383 such rounds at a time, and
-a round that closes while 16,383 wait is not counted. The frames of the
-counted rounds carry consecutive round numbers from the first round that did
-not fit, so the rounds left without a frame are the newest of the backlog. The
-round numbers skip from the last of those frames to the first round that fits
-in the queue again, by the number of rounds not counted.
+or operation IDs. The block counts at most 16,383 such rounds outside the
+queue, and a round that closes while 16,383 wait outside it is not counted.
+The frames of the counted rounds carry consecutive round numbers from the
+first round that did not fit, so the rounds left without a frame are the
+newest of the backlog. The round numbers skip from the last of those frames to
+the first round that fits in the queue again, by the number of rounds not
+counted.
 
 Parity
 ======

@@ -798,5 +798,6 @@ Interrupts
      - a record of an operation with seam 0
 
 A cause bit is set when its event occurs and stays set until you write 1 to
-it. An event in the same cycle as the clearing write leaves the bit set.
+it. An event in the same cycle as the clearing write leaves the bit set, and
+one in the two cycles before it may.
 ``irq`` is registered and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
