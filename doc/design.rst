@@ -152,11 +152,12 @@ Mask map and swap
 The mask builder asks for mask beat ``beat_idx`` with the active contexts of
 that round, and ``lsc_bmap`` returns the 64 map bits one cycle later.
 ``frame_busy`` is high from the start of a mask frame until its last beat is
-accepted. ``ctx_busy`` holds every context that is open or reserved, as the
-scheduler sees it before the grants of the phase-0 cycle. A swap is made at
-the end of a phase-0 cycle, so the grants of that cycle and the mask of round
-``r+1`` see the new map. The per-context word vectors (``ctx_words``) are
-registered from the active bank, so they show the swap from phase 2 on.
+accepted. ``ctx_busy`` holds every context that is reserved, or open and not
+released by a ``ctx_done`` of the same cycle, as the scheduler sees it before
+the grants of the phase-0 cycle. A swap is made at the end of a phase-0 cycle,
+so the grants of that cycle and the mask of round ``r+1`` see the new map. The
+per-context word vectors (``ctx_words``) are registered from the active bank,
+so they show the swap from phase 2 on.
 
 Readout and parity
 ------------------

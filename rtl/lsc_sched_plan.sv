@@ -46,6 +46,7 @@ module lsc_sched_plan
   dist_t                  ctx_left     [NumCtx];
   ctx_link_t              ctx_link     [NumCtx];
   logic      [NumCtx-1:0] ctx_open;
+  logic      [NumCtx-1:0] ctx_open_now;
 
   // Starts promised by the pairings, per context
   logic      [NumCtx-1:0] ctx_shorten;
@@ -62,13 +63,14 @@ module lsc_sched_plan
   ctx_link_t              link_next    [NumCtx];
   logic      [NumCtx-1:0] ctx_start;
 
-  // Find free contexts. A release in this cycle counts, because with a deadline
-  // of 60 the last parity closes at the end of phase 63 and its release lands on
-  // phase 0.
+  // Drop the contexts released in this cycle. With a deadline of 60 the last
+  // parity closes at the end of phase 63, so its release lands on phase 0.
+  assign ctx_open_now = ctx_open & ~ctx_done;
+
+  // Find free contexts
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_free[c] = !(ctx_open[c] && !ctx_done[c]) && !reserved[c] && mode[c] != CtxMerge &&
-          mode[c] != CtxMerged;
+      ctx_free[c] = !ctx_open_now[c] && !reserved[c] && mode[c] != CtxMerge && mode[c] != CtxMerged;
     end
   end
 
@@ -238,7 +240,7 @@ module lsc_sched_plan
     end
   end
 
-  // Step the contexts. A reserved context shows busy to the map swap.
+  // Step the contexts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
@@ -265,7 +267,8 @@ module lsc_sched_plan
     end
   end
 
-  assign ctx_busy = ctx_open | reserved;
+  // Show open and reserved contexts to the map swap
+  assign ctx_busy = ctx_open_now | reserved;
 
   // Send the plan in phase 1
   always_ff @(posedge clk) begin

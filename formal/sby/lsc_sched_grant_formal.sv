@@ -326,7 +326,7 @@ module lsc_sched_grant_formal
     free_claim = 1'b1;
     for (int c = 0; c < NumCtx; c++) begin
       if (claims[c] != '0) begin
-        free_claim &= (!ctx_busy[c] || ctx_done[c]) && !reserved[c];
+        free_claim &= !(u_grant.u_plan.ctx_open[c] && !ctx_done[c]) && !reserved[c];
       end
     end
     a_busy_grant : assert (!rst_n || free_claim);
@@ -358,7 +358,7 @@ module lsc_sched_grant_formal
         if (claims[c][i] && !u_grant.linked[i]) begin
           local_claim = 1'b1;
           late_claim |= u_grant.late[i];
-          freed_claim |= ctx_busy[c] && ctx_done[c];
+          freed_claim |= u_grant.u_plan.ctx_open[c] && ctx_done[c];
         end
         if (claims[c][i] && u_grant.linked[i]) begin
           late_link_claim |= u_grant.late[i];

@@ -8,7 +8,9 @@ module lsc_bmap_checker
     input logic                    running,
     input logic                    boundary,
     input logic                    frame_busy,
-    input logic       [NumCtx-1:0] ctx_busy,
+    input logic       [NumCtx-1:0] ctx_open,
+    input logic       [NumCtx-1:0] ctx_done,
+    input logic       [NumCtx-1:0] reserved,
     input logic                    swapped,
     input logic                    swap_req,
     input logic                    swap_pending,
@@ -24,6 +26,7 @@ module lsc_bmap_checker
   localparam int unsigned WaitW = $clog2(StoppedCopyCycles + 2);
 
   logic [NumCtx-1:0] changed_ref;
+  logic [NumCtx-1:0] held_now;
   logic [ WaitW-1:0] stopped_wait;
 
   // Contexts referenced by changed entries, from the banks as they are now
@@ -40,6 +43,10 @@ module lsc_bmap_checker
       end
     end
   end
+
+  // Find contexts open in this cycle or reserved. One whose last parity closes
+  // in this cycle is no longer open.
+  assign held_now = (ctx_open & ~ctx_done) | reserved;
 
   // Count cycles of a pending swap while the cadence is stopped
   always_ff @(posedge clk) begin
@@ -61,7 +68,7 @@ module lsc_bmap_checker
 
   a_copy_no_open_context_changed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      copy && running |-> (changed_ref & ctx_busy) == '0);
+      copy && running |-> (changed_ref & held_now) == '0);
 
   a_copy_only_when_pending :
   assert property (@(posedge clk) disable iff (!rst_n) copy |-> swap_pending);
@@ -103,21 +110,29 @@ module lsc_bmap_checker
   c_swap_after_deferral :
   cover property (@(posedge clk) disable iff (!rst_n) running && copy && conflict);
 
+  c_copy_as_context_closes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      running && copy && (changed_ref & ctx_open & ctx_done) != '0);
+
 endmodule
 
-bind lsc_bmap lsc_bmap_checker u_bmap_checker (
+// Bind at the top, because the open and reserved contexts come from the
+// scheduler and the parity unit
+bind lsc_top lsc_bmap_checker u_bmap_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .running     (cadence.running),
     .boundary    (cadence.boundary),
     .frame_busy  (mask_map.frame_busy),
-    .ctx_busy    (mask_map.ctx_busy),
+    .ctx_open    (u_sched.u_grant.u_plan.ctx_open),
+    .ctx_done    (parity_res.ctx_done),
+    .reserved    (u_sched.reserved),
     .swapped     (mask_map.swapped),
     .swap_req    (mapwin.swap_req),
     .swap_pending(mapwin.swap_pending),
     .conflict    (mapwin.conflict),
     .rd_data     (mapwin.rd_data),
-    .copy        (copy),
-    .shadow      (shadow),
-    .active      (active)
+    .copy        (u_bmap.copy),
+    .shadow      (u_bmap.shadow),
+    .active      (u_bmap.active)
 );

@@ -20,7 +20,7 @@ module lsc_sched_checker
     input logic      [      EntryW:0] free_count,
     input logic                       alloc_valid       [    NumCtx],
     input entry_t                     alloc_entry       [    NumCtx],
-    input logic      [    NumCtx-1:0] ctx_busy,
+    input logic      [    NumCtx-1:0] ctx_open,
     input logic      [    NumCtx-1:0] ctx_done,
     input logic      [NumPatches-1:0] grant,
     input logic      [NumPatches-1:0] needs_ctx,
@@ -180,7 +180,7 @@ module lsc_sched_checker
         |-> kept_words[k] == sent_words);
   end
 
-  // Grants at most one per context and never of a busy or reserved context
+  // Grants at most one per context and never of an open or reserved context
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     logic [NumPatches-1:0] claims;
     always_comb begin
@@ -194,7 +194,7 @@ module lsc_sched_checker
 
     a_busy_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
-        |claims |-> (!ctx_busy[c] || ctx_done[c]) && !reserved[c]);
+        |claims |-> !(ctx_open[c] && !ctx_done[c]) && !reserved[c]);
 
     a_grant_boundary :
     assert property (@(posedge clk) disable iff (!rst_n) |claims |-> boundary);
@@ -421,7 +421,7 @@ bind lsc_sched lsc_sched_checker u_checker (
     .free_count        (alloc.free_count),
     .alloc_valid       (alloc.valid),
     .alloc_entry       (alloc.entry),
-    .ctx_busy          (mask_map.ctx_busy),
+    .ctx_open          (u_grant.u_plan.ctx_open),
     .ctx_done          (parity_res.ctx_done),
     .grant             (u_grant.grant),
     .needs_ctx         (u_grant.u_request.needs_ctx),
