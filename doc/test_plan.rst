@@ -551,6 +551,22 @@ frame or a commit.
        frame of dut_a ends in phase 62, so the new table takes effect at the
        next phase 0. That of dut_b ends in phase 63, so its table waits a
        round and the decision at that phase 0 uses the old one.
+   * - ``map_swap_close_phase63``
+     - At ``DEADLINE`` 60 a measure on context 3 runs in round q. In phase 11
+       of round q, slot 2, which belongs to no patch, is made an entry of
+       context 3, a map swap is requested and a merge on context 3 is pushed.
+       The swap must meet a conflict at phase 0 of round q+1 and be made at
+       phase 0 of round q+2, after the measure's parity has closed at the
+       edge that ends phase 63. ``MAP_CTRL`` must read 0 in phase 1 of round
+       q+2, ``CNT_MAP_CONFLICT`` must stay at 1, and the mask of round q+3,
+       the merge's first round, must hold slot 2.
+   * - ``map_swap_close_phase63_removed``
+     - The same, with slot 2 an entry of context 3 in the active bank that
+       the shadow removes. The mask of round q must hold slot 2, and that of
+       round q+3 must not.
+   * - ``map_swap_close_phase62``
+     - The input of ``map_swap_close_phase63`` at ``DEADLINE`` 59, where the
+       parity closes in phase 62, with the same results.
 
 Further link cases
 ==================

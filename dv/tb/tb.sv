@@ -535,6 +535,7 @@ module tb;
   `include "repair_tests.svh"
   `include "record_tests.svh"
   `include "reset_sched_tests.svh"
+  `include "map_swap_tests.svh"
 
   initial begin
 `ifdef VERILATOR
