@@ -1074,8 +1074,12 @@ package lsc_model_pkg;
     function void finish_report(int l, int t, report_expect_t expected);
       if (!expected.split) return;
       if (pairings[l][t].role == RolePartner) begin
-        contexts[pairings[l][t].ctx].pairing_hold = 1'b0;
+        int c;
+        c = pairings[l][t].ctx;
         pairings[l][t] = idle_pairing();
+
+        // Keep the hold of a pairing that took the context since its release
+        if (!context_paired(c)) contexts[c].pairing_hold = 1'b0;
       end
     endfunction
 
@@ -2372,7 +2376,34 @@ package lsc_model_pkg;
     endfunction
 
     function bit context_open(int c);
-      return contexts[c].merge_open || contexts[c].pairing_hold || round_index < contexts[c].free_round;
+      return contexts[c].merge_open || (contexts[c].pairing_hold && !partner_released(c)) ||
+          round_index < contexts[c].free_round;
+    endfunction
+
+    // A partner's context is free once its split round has closed, although
+    // the split report leaves a cycle later. Any other pairing on the context
+    // still holds it.
+    function bit partner_released(int c);
+      bit released;
+      released = 1'b0;
+      for (int l = 0; l < NumLinks; l++)
+      for (int t = 0; t < NumLinkTags; t++) begin
+        if (pairings[l][t].step == PairIdle || pairings[l][t].ctx != c) continue;
+        if (pairings[l][t].role != RolePartner || pairings[l][t].step != PairSplit
+            || cycle <= close_cycle_of(
+                pairings[l][t].split_round
+            ))
+          return 1'b0;
+        released = 1'b1;
+      end
+      return released;
+    endfunction
+
+    function bit context_paired(int c);
+      for (int l = 0; l < NumLinks; l++)
+      for (int t = 0; t < NumLinkTags; t++)
+      if (pairings[l][t].step != PairIdle && pairings[l][t].ctx == c) return 1'b1;
+      return 1'b0;
     endfunction
 
     // A merge or measure waits for an older queued merge or measure on its
