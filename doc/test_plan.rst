@@ -596,6 +596,20 @@ Further link cases
        merge on context 0 waits behind it on a free patch. The partner must
        reserve the context and send READY at the phase 0 that follows, two
        rounds after the measure's round.
+   * - ``map_swap_link_settle_phase63``
+     - Two linked blocks at ``DEADLINE`` 60. dut_a's own seam words of the
+       split round of its owner merge on context 1 have no readout, so the
+       split parity closes erased and the round settles at the edge that ends
+       phase 63 of the next round. In that round, new map entries of context
+       1 are written, ``MAP_CTRL.SWAP`` is requested and a measure on context
+       1 is pushed. ``MAP_CTRL`` must read 0 in phase 1 of the round after,
+       with no map conflict counted or raised, and the mask of the measure's
+       round, the one after that, must hold the new entries.
+   * - ``map_swap_link_partner_phase63``
+     - The same on the partner side. dut_b's seam words of the split round of
+       its partner merge on context 1 have no readout, so that round closes
+       at the edge that ends phase 63 and the split report leaves in the
+       cycle after. dut_b must make the copy at that phase 0.
    * - ``link_hello_after_partner_capture``
      - dut_a partners a merge of the neighbor model on tag 3, context 3 and
        patch 1. The neighbor model resets so that dut_a decodes its HELLO in

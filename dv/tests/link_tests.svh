@@ -2495,6 +2495,151 @@ task automatic link_ready_freed_context_test();
   link_wrap_up();
 endtask
 
+//--------------------------------------------------------------------------
+// Map swap at the phase 0 that releases a linked context
+//--------------------------------------------------------------------------
+
+// New map entries for a context, in slots of no patch and of no other context
+localparam int SwapSlotBase = 480;
+localparam int SwapSlotCount = 16;
+
+// In the round after the split round, map new entries to the pairing's
+// context, request the swap and push a measure on that context. The split's
+// last parity closes at the edge that ends phase 63 of that round, so the
+// copy must be made at the next phase 0, where the measure is granted, and
+// the mask of the measure's round must hold the new entries.
+task automatic swap_at_release(input int side, input int ctx, input int split_round,
+                               input int measure_patch, input int measure_id);
+  logic [31:0] data;
+  logic [NumSlots-1:0] slots;
+  int release_round, index;
+
+  // Shadow entries, swap request and measure
+  release_round = split_round + 2;
+  wait_number(side, split_round + 1, 10);
+  set_map(side, SwapSlotBase, SwapSlotCount, ctx);
+  swap_map(side);
+  read_reg(side, RegMapCtrl, data);
+  link_note($sformatf(
+            "block %0d: swap requested for context %0d in phase %0d of round %0d, MAP_CTRL %0h",
+            side,
+            ctx,
+            phase_at(
+                side, cycle
+            ),
+            split_round + 1,
+            data[1:0]
+            ));
+  if (data[1:0] != 2'b01)
+    fail($sformatf("block %0d: MAP_CTRL reads %0h after the request, expected 1", side, data[1:0]));
+  push(side, instr_measure(measure_patch, 0, ctx, measure_id, measure_patch, PauliI));
+  intend(side, measure_id, 1'b0, 0, 1'b0, 1'b0, 1, 1);
+
+  // Copy at the releasing phase 0, with no conflict
+  wait_number(side, release_round, 1);
+  read_reg(side, RegMapCtrl, data);
+  link_note($sformatf(
+            "block %0d: MAP_CTRL reads %0h in phase 1 of round %0d", side, data[1:0], release_round
+            ));
+  if (data[1:0] != 2'b00)
+    fail($sformatf(
+         "block %0d: MAP_CTRL reads %0h in phase 1 of round %0d, expected the copy made at its phase 0",
+         side,
+         data[1:0],
+         release_round
+         ));
+  read_reg(side, RegCntMapConflict, data);
+  if (data[15:0] != 0)
+    fail($sformatf("block %0d: CNT_MAP_CONFLICT is %0d, expected 0", side, data[15:0]));
+  read_reg(side, RegIrqStatus, data);
+  if (data[IrqMapConflict]) fail($sformatf("block %0d: map-conflict cause raised", side));
+
+  // The measure's round and its mask
+  wait_number(side, release_round, 50);
+  index = mask_frame_of(side, release_round + 1);
+  if (index < 0) begin
+    fail($sformatf("block %0d: no mask frame of round %0d", side, release_round + 1));
+    return;
+  end
+  if (action_in(side, index, measure_patch) != ActMeasureZ)
+    fail($sformatf(
+         "block %0d: the measure on context %0d does not run in round %0d",
+         side,
+         ctx,
+         release_round + 1
+         ));
+  slots = slot_range(SwapSlotBase, SwapSlotCount);
+  link_note($sformatf(
+            "block %0d: the mask of round %0d holds %0d of the %0d new slots",
+            side,
+            release_round + 1,
+            $countones(
+                mask_slots(side, index) & slots
+            ),
+            SwapSlotCount
+            ));
+  if ((mask_slots(side, index) & slots) != slots)
+    fail($sformatf(
+         "block %0d: the mask of round %0d lacks the new entries of context %0d",
+         side,
+         release_round + 1,
+         ctx
+         ));
+endtask
+
+// DEADLINE 60 on both blocks. dut_a owns a merge on context 1, and its own
+// seam words of the split round are missing, so its split parity closes with
+// the erased flag at the edge that ends phase 63. The partner's report came
+// earlier, so the round is settled at that edge and context 1 is free at the
+// next phase 0.
+task automatic map_swap_link_settle_phase63_test();
+  int split_round;
+  link_start(60, 60, 16);
+  push_pair(0, 0, 0, 1, 0, 0, 1, 250);
+  late_wait_split(0, 0, LinkStartRound, split_round);
+  if (split_round < 0) return;
+  hooks[0][index_of(0, split_round)] = '{skip: slot_words(seam_slots(1)), late: '0, at_edge: '0,
+                                         late_phase: 0};
+  link_note($sformatf(
+            "the split of tag 0 runs in round %0d, and dut_a settles it in phase 63 of round %0d",
+            split_round,
+            split_round + 1
+            ));
+  swap_at_release(0, 1, split_round, 3, 5);
+  expect_commit(0, 1, 0, 20, "merge across the link");
+  expect_commit(0, 2, 1, 20, "its split, whose own seam was erased");
+  expect_commit(0, 5, 0, 20, "measure on the released context");
+  expect_link_errors(0, 0, 0, "at the end");
+  expect_link_errors(1, 0, 0, "at the end");
+  link_wrap_up();
+endtask
+
+// DEADLINE 60 on both blocks. dut_b partners a merge on context 1, and its
+// seam words of the split round are missing, so that round closes on dut_b
+// at the edge that ends phase 63 and its split report leaves in the cycle
+// after. Context 1 of dut_b is free at the next phase 0.
+task automatic map_swap_link_partner_phase63_test();
+  int split_round;
+  link_start(60, 60, 16);
+  push_pair(0, 0, 0, 0, 0, 1, 1, 250);
+  late_wait_split(1, 0, LinkStartRound, split_round);
+  if (split_round < 0) return;
+  hooks[1][index_of(1, split_round)] = '{skip: slot_words(seam_slots(1)), late: '0, at_edge: '0,
+                                         late_phase: 0};
+  link_note($sformatf(
+            "the split of tag 0 runs in round %0d, and dut_b closes it in phase 63 of round %0d",
+            split_round,
+            split_round + 1
+            ));
+  swap_at_release(1, 1, split_round, 3, 90);
+  expect_commit(0, 1, 0, 20, "merge across the link");
+  expect_commit(0, 2, 1, 20, "its split, whose partner seam was erased");
+  expect_commit(1, 90, 0, 20, "measure on the released context");
+  expect_link_errors(0, 0, 0, "at the end");
+  expect_link_errors(1, 0, 0, "at the end");
+  link_wrap_up();
+endtask
+
 // Dispatch
 `LSC_TEST("link_late_partner_round", link_late_partner_round_test();)
 `LSC_TEST("link_stale_ready", link_stale_ready_test();)
@@ -2528,3 +2673,5 @@ endtask
 `LSC_TEST("link_errors_both_links", link_errors_both_links_test();)
 `LSC_TEST("link_broken_merge_no_split", link_broken_merge_no_split_test();)
 `LSC_TEST("link_ready_freed_context", link_ready_freed_context_test();)
+`LSC_TEST("map_swap_link_settle_phase63", map_swap_link_settle_phase63_test();)
+`LSC_TEST("map_swap_link_partner_phase63", map_swap_link_partner_phase63_test();)
