@@ -2029,7 +2029,10 @@ package lsc_model_pkg;
       patch_table_pending = 1'b0;
     endfunction
 
+    // A request while one is pending changes nothing, so its conflict stays
+    // set and counted
     function void request_swap();
+      if (swap_pending) return;
       swap_pending = 1'b1;
       swap_conflict = 1'b0;
       swap_conflict_counted = 1'b0;
