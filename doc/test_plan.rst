@@ -551,6 +551,15 @@ frame or a commit.
        frame of dut_a ends in phase 62, so the new table takes effect at the
        next phase 0. That of dut_b ends in phase 63, so its table waits a
        round and the decision at that phase 0 uses the old one.
+   * - ``random_map_swap``
+     - Random programs with measures run on both blocks for 1,000 rounds,
+       seeds 1 to 3, while ``DEADLINE`` moves between 60, 59, 48 and 32. In
+       phases 20 to 40 the test rewrites ``MAP`` words of busy and idle
+       contexts, most often in the free slots above a patch and toward a
+       context whose last active round is near, and requests a swap, so that
+       swaps meet contexts whose parity closes at the edge that ends phase 63.
+       The model must predict every mask and every ``MAP_CTRL`` read, and
+       ``MAP_CTRL`` and ``CNT_MAP_CONFLICT`` must match it at the end.
 
 Further link cases
 ==================

@@ -255,6 +255,183 @@ task automatic test_ignored_fields();
 endtask
 
 //--------------------------------------------------------------------------
+// Random map swaps against contexts that close
+//--------------------------------------------------------------------------
+
+// Context c keeps the MAP word of slots seam_base(c) to seam_base(c) + 7, so
+// that every parity round has a slot to realize its outcome in. Every other
+// word is rewritten at random. Most rewrites land in the 32 free slots above
+// each patch, where a context's entries show in the mask.
+int swap_writes[NumBlocks];
+int swaps_aimed[NumBlocks];
+int deadline_writes[NumBlocks];
+
+function automatic bit home_word(int word);
+  for (int c = 0; c < NumContexts; c++) if (word == seam_base(c) / 8) return 1'b1;
+  return 1'b0;
+endfunction
+
+// A context whose last active round is the one before this round, this round
+// or the next, so that it frees at one of the next three phase-0 cycles
+function automatic int closing_context(int side, longint k);
+  int candidates[$];
+  for (int c = 0; c < NumContexts; c++)
+  if (!model[side].contexts[c].merge_open && model[side].contexts[c].active_to >= k - 1
+        && model[side].contexts[c].active_to <= k + 1)
+    candidates.push_back(c);
+  if (candidates.size() == 0) return -1;
+  return candidates[draw(side, candidates.size())];
+endfunction
+
+function automatic int map_swap_deadline(int side);
+  int pick;
+  pick = draw(side, 8);
+  if (pick < 4) return 60;
+  if (pick < 6) return 59;
+  if (pick == 6) return 48;
+  return 32;
+endfunction
+
+task automatic push_map_swap_program(input int side);
+  int p, ctx, id;
+  if (draw(side, 4) != 0) begin
+    push_random(side);
+    return;
+  end
+
+  // Measure on a random context
+  id = free_id(side);
+  if (id < 0) return;
+  p   = draw(side, NumPatches);
+  ctx = draw(side, NumContexts);
+  push(side, instr_measure(p, draw(side, 2), ctx, id, p, 2'(draw(side, 4))));
+  intend_random(side, id, 1);
+  next_id[side]++;
+endtask
+
+task automatic rewrite_map(input int side, input longint k, output bit aimed_at_closing);
+  int words, ctx, aimed;
+  aimed = closing_context(side, k);
+  words = 1 + draw(side, 3);
+  for (int n = 0; n < words; n++) begin
+    int word;
+
+    // Pick a word, most often in a free gap above a patch
+    do begin
+      if (draw(side, 4) != 0) word = 16 * draw(side, NumPatches) + 12 + draw(side, 4);
+      else word = draw(side, NumSlots / 8);
+    end while (home_word(
+        word
+    ));
+
+    // Point it at the closing context, at any context, or clear it
+    ctx = aimed >= 0 && draw(side, 3) != 0 ? aimed : draw(side, NumContexts);
+    if (draw(side, 5) == 0) clear_map(side, 8 * word, 8);
+    else set_map(side, 8 * word, 8, ctx);
+  end
+  aimed_at_closing = aimed >= 0;
+endtask
+
+task automatic random_map_swap_side(input int side);
+  longint start, last_report;
+  logic [31:0] data;
+  logic [1:0] expected;
+  bit rewrite;
+  start = model[side].round_index_of(cycle);
+  last_report = start;
+  for (longint k = start; k < start + random_rounds; k++) begin
+    wait_round(side, k);
+    wait_phase_window(side, 8, 20);
+
+    // Program
+    if (model[side].queued_instructions() < 16) begin
+      push_map_swap_program(side);
+      if (draw(side, 2)) push_map_swap_program(side);
+    end
+
+    // DEADLINE now and then, away from phases 63 and 0
+    if (draw(side, 24) == 0) begin
+      deadline_of[side] = map_swap_deadline(side);
+      write_reg(side, RegDeadline, 32'(deadline_of[side]));
+      deadline_writes[side]++;
+    end
+
+    // Map rewrite and swap at a random phase, done before phase 56
+    rewrite = draw(side, 3) == 0 || closing_context(side, k) >= 0 && draw(side, 2) == 0;
+    if (rewrite && model[side].phase_of(cycle) <= 40) begin
+      int phase;
+      bit aimed;
+      phase = 20 + draw(side, 21);
+      wait_phase_window(side, phase, 40);
+      rewrite_map(side, k, aimed);
+      if (draw(side, 6) != 0) begin
+        swap_map(side);
+        swap_writes[side]++;
+        if (aimed) swaps_aimed[side]++;
+      end
+    end
+
+    // MAP_CTRL and STATUS, compared by the model
+    if (model[side].phase_of(cycle) <= 52) begin
+      wait_phase_window(side, 44, 52);
+      read_reg(side, RegMapCtrl, data);
+      read_reg(side, RegStatus, data);
+    end
+
+    if (k % 2 == 0) drain_log(side);
+    if (k - last_report >= 250) begin
+      $display(
+          "%s: block %0d at round %0d, %0d commits, %0d SWAP writes, %0d aimed at a closing context",
+          test_name, side, k - start, model[side].total_commits, swap_writes[side],
+          swaps_aimed[side]);
+      last_report = k;
+    end
+  end
+  settle(side, 300);
+
+  // Every context is closed, so a pending swap is made at the next phase 0
+  wait_cycles(2 * RoundCycles);
+  wait_phase_window(side, 10, 40);
+  expected = {model[side].swap_conflict && model[side].swap_pending, model[side].swap_pending};
+  read_reg(side, RegMapCtrl, data);
+  if (data[1:0] !== expected)
+    fail($sformatf(
+         "block %0d: MAP_CTRL reads %0d at the end, the model gives %0d", side, data[1:0], expected
+         ));
+  read_reg(side, RegCntMapConflict, data);
+  if (data !== 32'(model[side].counters[CntMapConflict]))
+    fail($sformatf(
+         "block %0d: CNT_MAP_CONFLICT is %0d at the end, the model gives %0d",
+         side,
+         data,
+         model[side].counters[CntMapConflict]
+         ));
+  $display(
+      "%s: block %0d ran %0d rounds, %0d commits, %0d DEADLINE writes, %0d SWAP writes, %0d aimed at a closing context, %0d conflicts",
+      test_name, side, random_rounds, model[side].total_commits, deadline_writes[side],
+      swap_writes[side], swaps_aimed[side], model[side].counters[CntMapConflict]);
+endtask
+
+task automatic test_random_map_swap();
+  if (!$value$plusargs("rounds=%d", random_rounds)) random_rounds = 1000;
+  max_cycles = longint'(random_rounds + 400) * RoundCycles + 2000;
+  for (int side = 0; side < NumBlocks; side++) begin
+    configure(side, draw(side, 65536), 60, draw(side, 256));
+    for (int p = 0; p < NumPatches; p++) set_patch(side, p, 128 * p, 96, 3 + draw(side, 3), 1'b1);
+    for (int c = 0; c < NumContexts; c++) set_map(side, seam_base(c), 32, c);
+    swap_map(side);
+    set_pressure(side, 25);
+    shuffle_records[side] = 1'b1;
+    next_id[side] = draw(side, NumIds);
+  end
+  run_blocks();
+  fork
+    random_map_swap_side(0);
+    random_map_swap_side(1);
+  join
+endtask
+
+//--------------------------------------------------------------------------
 // Dispatcher
 //--------------------------------------------------------------------------
 
@@ -263,3 +440,4 @@ endtask
 `LSC_TEST("late_frame_swap", test_late_frame(1'b1);)
 `LSC_TEST("commit_at_rotation", test_commit_at_rotation();)
 `LSC_TEST("ignored_fields", test_ignored_fields();)
+`LSC_TEST("random_map_swap", test_random_map_swap();)
