@@ -80,7 +80,8 @@ Features and tests
    * - Readout lanes: deadline, duplicates, wrong and late tags
      - ``deadline_edge``, ``readout_beats``, ``regs_irq``
    * - ``DEADLINE`` of 60, where the parities of a round close in phase 63
-     - ``deadline_60_measure``, ``random_deadline_60``
+     - ``deadline_60_measure``, ``random_deadline_60``,
+       ``map_swap_close_phase63``, ``random_map_swap``
    * - Event stream, lost rounds, and a decoder stall longer than the queue
        of 8 closed rounds
      - ``lost_round``, ``long_stall``, every test through the model
@@ -333,6 +334,10 @@ coverage`` counts them among Verilator's user coverage points. A name with
      - ``regs_irq``, ``map_swap``
      - ``lsc_bmap_checker``: ``c_swap_deferred``, ``c_swap_deferred_again``,
        ``c_swap_after_deferral``
+   * - Map swap made at the phase 0 whose cycle closes a context that a
+       changed entry references
+     - ``map_swap_close_phase63``, ``map_swap_link_settle_phase63``
+     - ``lsc_bmap_checker``: ``c_copy_as_context_closes``
    * - APB read and write set up in the cycle in which ``rst_n`` rises, and
        accesses held over a reset
      - ``reset_first_access``, ``reset_apb_held``
