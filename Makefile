@@ -90,7 +90,7 @@ MACRO_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SG13G2_SRAM)/lib/$(macro)_slo
 TECH_LEF = $(SG13G2_CELLS)/lef/sg13g2_tech.lef
 SDC := syn/$(TOP).sdc
 # Read by synthesis alone, after the SDC, to aim for the layout's setup margin
-SYNTH_MARGIN_SDC := syn/lsc_top_margin.sdc
+SYNTH_MARGIN_SDC := syn/$(TOP)_margin.sdc
 # Keep synthesis off the cells that the stock IHP platform of the layout flow
 # refuses, so that the router never meets them.
 DONT_USE_CELLS := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
