@@ -593,9 +593,10 @@ cross-instance split whose pairing is gone, leaves the queue once it heads it
 (a merge also only in its context and tag order), outside phase 0 and one per
 cycle. An owner's merge or split that leaves this way, and an owner's merge
 whose GO was cancelled, is committed unreliable with outcome 0 by the commit
-unit, and a cancelled GO also frees its commit entry. Such a commit is a
-retire. It changes no frame bit, even when correction records with frame flips
-were accepted for the ID. A partner's instruction is dropped.
+unit, and a cancelled GO also frees its commit entry, one cycle after its
+commit edge. Such a commit is a retire. It changes no frame bit, even when
+correction records with frame flips were accepted for the ID. A partner's
+instruction is dropped.
 
 A retire leaves the scheduler at an edge, edge 0: an owner's merge or split at
 the edge at which it leaves the queue, a cancelled GO at an edge after the

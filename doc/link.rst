@@ -22,7 +22,9 @@ its role. The owner's instruction and the partner's instruction name the same
 link tag, and each names its own patch and its own context. The merge and its
 split on one tag form a pairing. A tag carries one pairing at a time, from the
 partner's READY or the owner's GO until the last round of the split has been
-settled on that side.
+settled on that side. A pairing whose split round closes on the partner, or is
+settled on the owner, at the edge that ends phase 61, 62 or 63 still holds its
+tag at the phase 0 that follows.
 
 You must keep these rules when you program two linked instances:
 
