@@ -20,22 +20,30 @@ memory_map
 opt_clean
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
 
-# Match the wrapper's ports alone, so that every partition holds the whole
-# unit from reset. The lookup interface inside the wrapper is left out,
-# because its nets carry the same names as the flat lookup ports once the
-# miter is built. A cut at any net of an entry's life (allocation, issue,
-# release) lets the two sides free, issue or allocate an entry apart, and the
-# SAT strategy cannot prove a partition that holds registers of both sides.
+# Leave in_port_q unmatched together with valid_q and valid_d, so that one
+# partition holds both sides' entry valid and port flags. Its invariant is
+# that the two sides agree on valid_q and on in_port_q of every valid entry.
+# A cut at valid_q or valid_d would part an entry's valid from the allocation
+# that clears its flag. The last entry's ready term keeps the name of its
+# loop variable and is left out too, because a cut there frees that entry's
+# issue request from its valid bit. The lookup interface inside the wrapper
+# is left out, because its nets carry the same names as the flat lookup
+# ports.
 [match *]
-gold-nomatch u_ffwd.*
-gate-nomatch u_ffwd.*
+gold-nomatch u_ffwd.in_port_q
+gate-nomatch u_ffwd.in_port_q
+gold-nomatch u_ffwd.valid_q
+gate-nomatch u_ffwd.valid_q
+gold-nomatch u_ffwd.valid_d
+gate-nomatch u_ffwd.valid_d
+gold-nomatch u_ffwd.*.ready
+gate-nomatch u_ffwd.*.ready
 gold-nomatch otab.*
 gate-nomatch otab.*
 
-# Prove every output in one run, because each partition of this kind takes
-# its own model of the whole unit
-[collect *]
-group *
+[strategy sat]
+use sat
+depth 2
 
 [strategy pdr]
 use sby
