@@ -445,6 +445,85 @@ these rules too.
        predicts.
      - Gaps and sessions, Reset, Event frames
 
+Boundary clusters
+=================
+
+These tests place slots by hand in bank 0 (all 1,024 entries are written) and
+send event bits directly, so that each defect lies on a chosen vertex. After
+the round that the input drops, every slot is in the mask from the first
+layer on unless a test says otherwise, so layer 0 is fresh and every later
+event bit is a defect. Where a test gives a rule, the record of each named
+operation must have the flip and the frame beats the flips that the rule
+gives, on top of the scoreboard's comparison with the model. Each test prints
+how many records and frame beats carry a flip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - What it checks
+     - Specification rule
+   * - ``boundary_edge_order``
+     - ``C = B = 2`` on nine layers, one lone defect per group. A spatial edge
+       to a valid slot out of the mask is chosen before the defect's own
+       boundary edge. A time edge down to a ``FRESH`` slot in its first
+       layer is chosen before the boundary edge, and its carry clears the
+       defect in the next window. In the top layer of the flush window the
+       boundary edge comes before the time edge up, a spatial edge to the
+       boundary before both, and the time edge up is taken where it is the
+       only one. An erased word puts the layer above into the cluster at
+       once, and the boundary edge of the lower layer is then chosen.
+     - Spanning forest and peeling, Edges
+   * - ``boundary_window_top``
+     - ``C = B = 1``. A defect in a committed layer reaches the time edge up
+       from the top layer after two steps. With no boundary edge nearby, the
+       time edges are carried up to the flush. Where a neighbor in the
+       committed layer has a boundary edge (below or above the defect's
+       slot), that edge is chosen because its index is smaller. An erased
+       word in two layers takes the defect to the top with no growth, and
+       its carry meets its own boundary edge at the bottom of the next
+       window.
+     - Sliding window, Spanning forest and peeling
+   * - ``boundary_merges``
+     - ``C = B = 4``. Pairs of defects on lines with boundary edges at both
+       ends, where the left or the right cluster reaches the boundary first
+       and the other merges into it, three clusters that merge and then reach
+       the boundary, a ring with no boundary edge growing at the same time,
+       defects apart in time and on both sides of the last committed layer,
+       and defects in the flush window. Outcomes from the model alone.
+     - Growth, Spanning forest and peeling
+   * - ``boundary_bank_swap``
+     - ``C = B = 3`` with bank 1 from layer 5 on. A boundary label that
+       differs between the banks flips the observable of each layer's own
+       bank. A slot valid in bank 1 alone has a time edge down to the
+       boundary in its first layer of bank 1, which is chosen before its
+       boundary edge. A boundary edge present in bank 1 alone on a line.
+     - Swaps, Edges
+   * - ``boundary_step_limit``
+     - ``C = B = 16``. A defect in the bottom layer of a ring with no
+       boundary edge reaches the top after exactly 64 steps, so the window
+       is not over capacity, and every layer's result of its slot flips
+       through the flush. A lone defect on a boundary slot and a pair grow
+       at the same time.
+     - Capacity, Sliding window
+   * - ``boundary_last_vertex``
+     - ``C = B = 16`` on 48 layers. A defect in the last committed layer on
+       slot 1023 of a line with no boundary edge reaches the boundary only
+       at vertex index 32,767 (slot 1023 in layer 31), and its carry meets a
+       defect in the top layer of the next window, which touches the
+       boundary there too. The result of slot 1023 flips in layers 15 to 46
+       and in no other. A defect beside slot 0 takes the boundary edge of
+       vertex index 0.
+     - Spanning forest and peeling, Sliding window
+   * - ``boundary_random``, seeds 1 to 4
+     - Random lines, a grid and a ring with random boundary edges and labels,
+       valid slots out of the mask, slots that enter and leave the mask
+       with ``FRESH`` set or clear, erased words, random ``C`` and ``B``,
+       up to two flushes and 40% backpressure at most. Outcomes from the
+       model alone.
+     - The decoding problem
+
 Targets
 =======
 
