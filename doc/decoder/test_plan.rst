@@ -516,12 +516,22 @@ how many records and frame beats carry a flip.
        and in no other. A defect beside slot 0 takes the boundary edge of
        vertex index 0.
      - Spanning forest and peeling, Sliding window
+   * - ``boundary_zero_weight``
+     - ``C = B = 3``. An erased word gives a weight-0 time edge from a defect
+       to a vertex that is no detector: down to a ``FRESH`` slot in its first
+       layer, up to a layer in which the slot has left the mask, and up to a
+       ``FRESH`` slot whose seam an operation opens. The cluster touches the
+       boundary when the window is loaded, and that time edge is chosen
+       before the slot's own boundary edge, which has not grown. A defect on
+       a line then grows into such a cluster.
+     - Edges, Growth, Spanning forest and peeling
    * - ``boundary_random``, seeds 1 to 4
      - Random lines, a grid and a ring with random boundary edges and labels,
        valid slots out of the mask, slots that enter and leave the mask
-       with ``FRESH`` set or clear, erased words, random ``C`` and ``B``,
-       up to two flushes and 40% backpressure at most. Outcomes from the
-       model alone.
+       with ``FRESH`` set or clear, erased words, lost layers (whose hidden
+       results show up as events of the next layer), random ``C`` and
+       ``B``, up to two flushes and 40% backpressure at most. Outcomes from
+       the model alone.
      - The decoding problem
 
 Targets

@@ -7,12 +7,14 @@ typedef struct {
   int layer;
   int id;
   int seam;
+  bit opens;
   int flip;   // -1 when only the model decides
 } edge_op_t;
 
 slot_vec_t edge_mask[$];
 slot_vec_t edge_events[$];
 logic [ErasureWords-1:0] edge_erased[$];
+bit edge_lost[$];
 edge_op_t edge_ops[$];
 int edge_flush_layers[$];
 obs_vec_t edge_beat_flips[int];
@@ -29,6 +31,7 @@ task automatic edge_tile(int layers);
   edge_mask.delete();
   edge_events.delete();
   edge_erased.delete();
+  edge_lost.delete();
   edge_ops.delete();
   edge_flush_layers.delete();
   edge_beat_flips.delete();
@@ -37,6 +40,7 @@ task automatic edge_tile(int layers);
     edge_mask.push_back('0);
     edge_events.push_back('0);
     edge_erased.push_back('0);
+    edge_lost.push_back(1'b0);
   end
 endtask
 
@@ -72,11 +76,12 @@ endtask
 
 // List an operation on a seam in a layer, with the flip that the test
 // requires (-1 leaves it to the model)
-task automatic edge_op(int layer, int seam, int flip = -1);
+task automatic edge_op(int layer, int seam, int flip = -1, bit opens = 1'b0);
   edge_op_t op;
   op.layer = layer;
   op.id = edge_ops.size() + 1;
   op.seam = seam;
+  op.opens = opens;
   op.flip = flip;
   edge_ops.push_back(op);
 endtask
@@ -108,6 +113,7 @@ task automatic edge_build_plan();
       frame.events = edge_events[layer];
       frame.erased = edge_erased[layer];
       frame.erasure_flag = edge_erased[layer] != '0;
+      frame.lost = edge_lost[layer];
       ctx = 0;
       foreach (edge_ops[index])
       if (edge_ops[index].layer == layer) begin
@@ -207,7 +213,7 @@ task automatic edge_setup(int commit, int buffer);
   set_ctrl(commit, buffer);
   load_graph(0);
   swap_graph(0, EdgeFirstRound - 16'd1);
-  foreach (edge_ops[index]) set_op(edge_ops[index].id, edge_ops[index].seam, 1'b0);
+  foreach (edge_ops[index]) set_op(edge_ops[index].id, edge_ops[index].seam, edge_ops[index].opens);
 endtask
 
 // Send the layers, flush and check
@@ -407,8 +413,8 @@ end)
 
 // Lines, a grid and a ring with random boundary edges and labels, slots out
 // of the mask beside them, FRESH slots that enter and leave the mask, erased
-// words, random C and B, and flushes at random layers. Only the model rules
-// the outcome.
+// words, lost layers, random C and B, and flushes at random layers. Only the
+// model rules the outcome.
 `LSC_DEC_TEST("boundary_random",
               begin
   int layers;
@@ -501,6 +507,18 @@ end)
         edge_defect(index, layer);
     if ($urandom_range(9) == 0) edge_erased[layer][$urandom_range((slot - 1) / 16)] = 1'b1;
   end
+
+  // Lost layers carry no events, and the results that they hid show up as
+  // events of the layer after them
+  for (int layer = 2; layer < layers - 1; layer++)
+    if ($urandom_range(15) == 0) begin
+      slot_vec_t results;
+      results = '0;
+      for (int below = 0; below < layer; below++) results ^= edge_events[below];
+      edge_lost[layer] = 1'b1;
+      edge_events[layer] = '0;
+      edge_events[layer+1] ^= results & edge_mask[layer+1];
+    end
   repeat ($urandom_range(2)) edge_flush_layers.push_back($urandom_range(layers - 2, 4));
   commit = $urandom_range(6, 1);
   buffer = $urandom_range(4, 1);
@@ -638,4 +656,53 @@ end)
   edge_beat(15, '{1});
 
   edge_run(16, 16);
+end)
+
+//--------------------------------------------------------------------------
+// Boundary touched through erased edges before any growth
+//--------------------------------------------------------------------------
+
+// C = B = 3 on 12 layers. An erased word makes the time edge between two
+// layers weight 0, so a defect whose other end there is no detector touches
+// the boundary when its window is loaded, and that edge is chosen before
+// its own boundary edge, which has not grown.
+`LSC_DEC_TEST("boundary_zero_weight",
+              begin
+  edge_tile(12);
+
+  // Down to a FRESH slot in its first layer, erased
+  edge_slot(100, 1, 2, 1'b1);
+  for (int layer = 0; layer < 4; layer++) edge_mask[layer][100] = 1'b0;
+  edge_erased[4][6] = 1'b1;
+  edge_defect(100, 5);
+  edge_op(4, 1, 1);
+  edge_op(5, 1, 0);
+
+  // Up to a layer in which the slot has left the mask
+  edge_slot(116, 2, 3);
+  for (int layer = 7; layer < 12; layer++) edge_mask[layer][116] = 1'b0;
+  edge_erased[6][7] = 1'b1;
+  edge_defect(116, 6);
+  edge_op(6, 2, 1);
+
+  // Up to a FRESH slot whose seam an operation opens
+  edge_slot(132, 3, 4, 1'b1);
+  edge_erased[7][8] = 1'b1;
+  edge_defect(132, 7);
+  edge_op(7, 3, 1);
+  edge_op(8, 3, 0, 1'b1);
+
+  // A line whose end touches the boundary so, and a defect that grows into it
+  edge_line(144, 147, -2, -1);
+  for (int slot = 144; slot < 148; slot++) graph.entry[slot].seam = 5'(slot - 140);
+  edge_mask[5][144] = 1'b0;
+  edge_erased[4][9] = 1'b1;
+  edge_defect(144, 4);
+  edge_defect(146, 3);
+  edge_op(3, 6);
+  edge_op(4, 4);
+  edge_op(4, 6);
+  edge_check_beats = 1'b1;
+
+  edge_run(3, 3);
 end)
