@@ -471,8 +471,8 @@ how many records and frame beats carry a flip.
        layer is chosen before the boundary edge, and its carry clears the
        defect in the next window. In the top layer of the flush window the
        boundary edge comes before the time edge up, a spatial edge to the
-       boundary before both, and the time edge up is taken where it is the
-       only one. An erased word puts the layer above into the cluster at
+       boundary or a time edge down to a ``FRESH`` slot before both, and the
+       time edge up is taken where it is the only one. An erased word puts the layer above into the cluster at
        once, and the boundary edge of the lower layer is then chosen.
      - Spanning forest and peeling, Edges
    * - ``boundary_window_top``

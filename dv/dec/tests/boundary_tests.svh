@@ -243,11 +243,12 @@ endtask
   // Spatial edge to a slot out of the mask before the boundary edge
   edge_slot(0, 1, 0);
   edge_slot(1);
-  edge_slot(2, 0, -2, 1'b0, 1'b0);
+  edge_slot(2, 11, -2, 1'b0, 1'b0);
   edge_link(0, 1);
   edge_link(0, 2, 1);
   edge_defect(0, 1);
   edge_op(1, 1, 1);
+  edge_op(1, 11);
   edge_op(2, 1, 0);
   edge_beat(1, '{1});
 
@@ -289,6 +290,13 @@ endtask
   edge_defect(48, 7);
   edge_op(7, 9, 1);
   edge_beat(8, '{3, 5, 9});
+
+  // Time edge down to the boundary before the boundary edge in the top layer
+  edge_slot(64, 10, 10, 1'b1);
+  for (int layer = 0; layer < 7; layer++) edge_mask[layer][64] = 1'b0;
+  edge_defect(64, 8);
+  edge_op(7, 10, 1);
+  edge_op(8, 10, 0);
 
   edge_run(2, 2);
 end)
