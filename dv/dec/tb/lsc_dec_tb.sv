@@ -255,6 +255,7 @@ module lsc_dec_tb;
   // every test after it.
   `include "flow_tests.svh"
   `include "repair_tests.svh"
+  `include "input_edge_tests.svh"
 
   initial begin
 `ifdef VERILATOR
