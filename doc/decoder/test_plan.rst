@@ -445,6 +445,88 @@ these rules too.
        predicts.
      - Gaps and sessions, Reset, Event frames
 
+Event input edges
+=================
+
+These tests drive the event input at its edges and change the window sizes
+while layers are stored. Expected records, frame beats and counters come from
+the model, as in every test. Where a test names it, the idle input carries a
+beat in every cycle with ``ev_tvalid`` low, also in the cycle after each last
+beat. Such a beat is random data with ``ev_tlast`` random, and often a header
+of a round near the last one taken, of the pending swap's round or of the
+same session.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - What it checks
+     - Specification rule
+   * - ``input_idle_beats``
+     - Idle beats, with a round left out, a round sent twice, a round six
+       back, a session change and ``CTRL.FLUSH`` with the input idle, then
+       idle cycles inside frames too. The input-side counters are compared
+       halfway.
+     - Event frames, Gaps and sessions
+   * - ``input_gaps_sessions``
+     - Rounds from 0xFFD0 across the wrap, idle beats, ``CTRL.FLUSH`` in the
+       gap frame after a missing round, a round sent twice back to back, a
+       round six back after a flush with the input idle, a session change in
+       a frame that follows the one before at once, and a session change
+       with a gap and a flush right after its header.
+     - Gaps and sessions
+   * - ``input_header_held``
+     - The layer store filled to 64 layers at ``C = B = 1`` with both sinks
+       stalled, then a header offered with its data and ``ev_tvalid``
+       changing for 40 cycles. ``ev_tready`` must stay low in every one of
+       them, and the header taken is the one offered once it settles. A
+       second time the header keeps changing until it is taken, and the
+       model takes what was on ``ev_tdata`` in that cycle.
+     - Flow control, Event frames
+   * - ``input_header_held_swap``
+     - As ``input_header_held``, with a checked swap to a bank with no valid
+       slot pending for a round three ahead, and the held header changing
+       through that round and the next three during the swap check. Bank 0
+       must stay active, and the swap pending, until the named round is
+       stored.
+     - Swaps, Flow control
+   * - ``input_idle_swap_round``
+     - Idle beats that name a pending swap's round and the next three, for
+       30 rounds after its check ends and before the round comes. ``STATUS``
+       and ``GRAPH_SWAP`` must show the swap pending with bank 0 active up to
+       the round before it, and bank 1 active once it is stored.
+     - Swaps
+   * - ``input_reset_points``
+     - Resets of the decoder alone with the input idle, after nine beats of
+       a frame, right after a header with a new frame offered in the first
+       cycle after reset, right after a header with the rest of the frame
+       offered after reset, and with layers stored and both outputs stalled.
+       After each, an event frame, a mask frame and a register read start in
+       the first cycle after reset, and the graph and operation table are
+       written again.
+     - Reset
+   * - ``input_cut_frames``
+     - Frames of one, two, ten, 17 and 18 beats, cut by ``ev_tlast`` or
+       without it, each followed at once by the next frame, two cut frames
+       back to back, a one-beat frame with no mask frame and one with the
+       lost bit.
+     - Event frames
+   * - ``input_window_resize``
+     - ``C`` and ``B`` changed after the outputs have drained, with layers
+       stored, to a window smaller than the layers stored, larger, 32 layers
+       and 2 layers, and twice once ``STATUS`` shows a window running.
+       ``STATUS`` must show the model's count of stored layers, refused
+       ``CTRL`` writes (one with ``FLUSH`` set) change nothing, and
+       ``CTRL.FLUSH`` is written right after a header, after 11 and after 6
+       beats and with the input idle.
+     - Sliding window, Registers
+   * - ``input_flush_resize``
+     - ``CTRL.FLUSH`` with new ``C`` and ``B`` in one write, which the
+       flush's windows use, and three flushes whose write completes in the
+       second cycle after a last beat, which take that frame in.
+     - Sliding window, Gaps and sessions
+
 Targets
 =======
 
