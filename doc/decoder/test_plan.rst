@@ -521,6 +521,13 @@ same session.
        ``CTRL.FLUSH`` is written right after a header, after 11 and after 6
        beats and with the input idle.
      - Sliding window, Registers
+   * - ``input_flush_header_held``
+     - ``CTRL.FLUSH`` written while the store holds 64 layers and a header is
+       held, stable or changing, and written with the input idle before a
+       header is held. ``STATUS`` must show the flush pending, and the flush
+       decodes the 64 layers alone, because the held frame is not being
+       received.
+     - Gaps and sessions, Flow control
    * - ``input_flush_resize``
      - ``CTRL.FLUSH`` with new ``C`` and ``B`` in one write, which the
        flush's windows use, and three flushes whose write completes in the

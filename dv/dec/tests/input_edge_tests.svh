@@ -799,3 +799,79 @@ end)
   send_rounds(next_index + 6, next_index + 30);
   finish_run();
 end)
+
+//--------------------------------------------------------------------------
+// Flush while a header is held
+//--------------------------------------------------------------------------
+
+// Fail unless STATUS shows a flush pending
+task automatic check_flush_pending(string where);
+  logic [31:0] status;
+  reg_read(RegStatus, status);
+  note($sformatf("%s: %0d layers stored, flush pending %0d", where, status[6:0], status[9]));
+  if (status[9] !== 1'b1) fail($sformatf("%s: STATUS %08h shows no flush pending", where, status));
+endtask
+
+// CTRL.FLUSH written while the store is full and a header is held. The
+// frame of the held header is not being received, so the flush must decode
+// only the 64 layers stored, and the frame starts the next first window.
+`LSC_DEC_TEST("input_flush_header_held",
+              begin
+  int next_index;
+  max_cycles = 600_000;
+  round_cycles = 24;
+  list_every_third('h40, 300);
+  stream_setup(1, 1, 300);
+  send_rounds(0, 4);
+
+  note("store filled, a header held and stable, then CTRL.FLUSH");
+  fill_store(4, next_index);
+  send_mask_once(next_index + 1);
+  put_event_frame(plan[next_index].frame, EventFrameBeats, EventFrameBeats - 1);
+  wait_cycles(20);
+  if (!(ev_tvalid === 1'b1 && ev_tready === 1'b0)) fail("the header is not held");
+  write_flush();
+  wait_cycles(20);
+  check_flush_pending("header held");
+  rec_sink.stall(1'b0);
+  frm_sink.stall(1'b0);
+  event_bfm.wait_idle();
+  round_cycles = 64;
+  send_rounds(next_index + 1, next_index + 12);
+  drain_outputs();
+  check_counters(1);
+
+  note("store filled again, CTRL.FLUSH while a header changes before it settles");
+  round_cycles = 24;
+  fill_store(next_index + 12, next_index);
+  send_mask_once(next_index + 1);
+  fork
+    held_header(next_index, 60, 1'b1);
+    begin
+      wait_cycles(20);
+      write_flush();
+      wait_cycles(10);
+      check_flush_pending("header changing");
+    end
+  join
+  event_bfm.wait_idle();
+  round_cycles = 64;
+  send_rounds(next_index + 1, next_index + 12);
+  drain_outputs();
+  check_counters(1);
+
+  note("store filled again, CTRL.FLUSH with the input idle, then a header held");
+  round_cycles = 24;
+  fill_store(next_index + 12, next_index);
+  write_flush();
+  send_mask_once(next_index + 1);
+  put_event_frame(plan[next_index].frame, EventFrameBeats, EventFrameBeats - 1);
+  wait_cycles(30);
+  check_flush_pending("flush before the header");
+  rec_sink.stall(1'b0);
+  frm_sink.stall(1'b0);
+  event_bfm.wait_idle();
+  round_cycles = 64;
+  send_rounds(next_index + 1, next_index + 12);
+  finish_run();
+end)
