@@ -15,11 +15,11 @@ round_t idle_round_hint;
 function automatic beat_t header_like_beat();
   beat_t  beat;
   round_t round;
+  int     pick;
   beat  = {$urandom, $urandom};
   round = model.previous_round;
-  case ($urandom_range(
-      4
-  ))
+  pick  = $urandom_range(4);
+  case (pick)
     0: round = round + 16'd1;
     1: round = round + 16'd2;
     2: round = round;
@@ -33,7 +33,7 @@ function automatic beat_t header_like_beat();
   return beat;
 endfunction
 
-// Drive after the bus model has settled the cycle, as the closure tests do
+// Drive just after the bus model's falling-edge update
 initial begin
   forever begin
     @(negedge clk);
@@ -57,6 +57,10 @@ bit join_next[int];
 int flush_in_frame[int];
 bit flush_after_frame[int];
 
+function automatic bit joined(int index);
+  return join_next.exists(index);
+endfunction
+
 task automatic send_mask_once(int index);
   if (index < plan.size() && !mask_sent.exists(index) && plan[index].send_mask) begin
     put_mask_frame(plan[index].mask);
@@ -68,7 +72,7 @@ endtask
 // joined to it need, ahead of their headers
 task automatic send_masks_ahead(int index);
   send_mask_once(index);
-  while (join_next.exists(
+  while (joined(
       index
   )) begin
     index++;
@@ -100,7 +104,7 @@ task automatic send_rounds(int from, int upto);
     int first;
     start = cycle;
     first = index;
-    while (join_next.exists(index) && index + 1 < upto) index++;
+    while (joined(index) && index + 1 < upto) index++;
     send_masks_ahead(index + 1);
     for (int entry = first; entry <= index; entry++) begin
       longint sent_before;
@@ -161,7 +165,8 @@ endtask
   flush_after_frame[61] = 1'b1;
   send_rounds(0, 40);
   check_counters(1);
-  note("idle cycles inside frames too");
+  note("random idle beats, and idle cycles inside frames too");
+  idle_beat_mode = 1;
   event_bfm.set_gap(25);
   send_rounds(40, plan.size());
   finish_run();
@@ -225,6 +230,7 @@ bit header_settle;
 // header itself. Returns the beat taken.
 task automatic offer_changing_header(beat_t header, output beat_t taken);
   bit done;
+  int pick;
   done = 1'b0;
   while (!done) begin
     beat_t data;
@@ -234,9 +240,8 @@ task automatic offer_changing_header(beat_t header, output beat_t taken);
     data  = header;
     valid = 1'b1;
     if (!header_settle) begin
-      case ($urandom_range(
-          4
-      ))
+      pick = $urandom_range(4);
+      case (pick)
         0:
         if (idle_round_hint_on) data[15:0] = idle_round_hint + round_t'($urandom_range(3));
         else data[15:0] = header[15:0] + 16'($urandom_range(3, 1));
