@@ -464,10 +464,10 @@ same session.
      - What it checks
      - Specification rule
    * - ``input_idle_beats``
-     - Idle beats, with a round left out, a round sent twice, a round six
-       back, a session change and ``CTRL.FLUSH`` with the input idle, then
-       idle cycles inside frames too. The input-side counters are compared
-       halfway.
+     - Header-like idle beats, with a round left out, a round sent twice, a
+       round six back, a session change and ``CTRL.FLUSH`` with the input
+       idle, then random idle beats with idle cycles inside frames too. The
+       input-side counters are compared halfway.
      - Event frames, Gaps and sessions
    * - ``input_gaps_sessions``
      - Rounds from 0xFFD0 across the wrap, idle beats, ``CTRL.FLUSH`` in the
