@@ -528,6 +528,12 @@ same session.
        decodes the 64 layers alone, because the held frame is not being
        received.
      - Gaps and sessions, Flow control
+   * - ``input_resize_after_last_beat``
+     - ``C`` and ``B`` written 12 cycles after the last beat of the frame that
+       completes a window, which the model takes as stored in the cycle of
+       that beat. The specification does not say when the layer is stored,
+       so the test is listed in ``dv/dec/tests/known_issues.list``.
+     - Sliding window
    * - ``input_flush_resize``
      - ``CTRL.FLUSH`` with new ``C`` and ``B`` in one write, which the
        flush's windows use, and three flushes whose write completes in the

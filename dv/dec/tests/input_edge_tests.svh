@@ -569,8 +569,10 @@ task automatic refused_ctrl_writes();
   reg_check(RegCtrl, previous);
 endtask
 
-// Next plan entry of the tests below
+// Next plan entry of the tests below, and the cycles after the last beat
+// at which resize_in_window writes, or -1 to wait for STATUS
 int step_index;
+int resize_delay = -1;
 
 // Send event frames one at a time, with no backlog, until the model runs a
 // window, then write new window sizes once STATUS shows the decoder running
@@ -595,6 +597,14 @@ task automatic resize_in_window(int commit, int buffer);
     last_beat = cycle;
     step_index++;
     if (model.counters[CntWindows] == windows) wait_cycles(40);
+  end
+  if (resize_delay >= 0) begin
+    while (cycle < last_beat + longint'(resize_delay)) @(posedge clk);
+    set_ctrl(commit, buffer);
+    note($sformatf(
+         "C %0d and B %0d written %0d cycles after the last beat", commit, buffer, cycle - last_beat
+         ));
+    return;
   end
   status = '0;
   stored_seen = -1;
@@ -879,4 +889,23 @@ endtask
   round_cycles = 64;
   send_rounds(next_index + 1, next_index + 12);
   finish_run();
+end)
+
+// New window sizes written 10 cycles after the last beat of the frame that
+// completes a window, as the model takes it. The specification does not say
+// whether that layer is stored by then.
+`LSC_DEC_TEST("input_resize_after_last_beat",
+              begin
+  max_cycles = 400_000;
+  list_every_third('h40, 120);
+  stream_setup(4, 4, 120);
+  step_index = 0;
+  send_until_stored(14);
+  resize_stored(1, 1);
+  send_until_stored(12);
+  resize_delay = 10;
+  resize_in_window(5, 1);
+  send_until_stored(20);
+  send_rounds(step_index, plan.size());
+  finish_run(20000);
 end)
