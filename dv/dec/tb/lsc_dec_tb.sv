@@ -256,6 +256,7 @@ module lsc_dec_tb;
   `include "flow_tests.svh"
   `include "repair_tests.svh"
   `include "boundary_tests.svh"
+  `include "input_edge_tests.svh"
 
   initial begin
 `ifdef VERILATOR
