@@ -31,7 +31,8 @@
 
 # Proved at reduced sizes, MaxDefects = 8 and MaxMembers = 16, which the
 # shell lines below write into a copy of the package. At the full sizes of
-# 1024 and 4096 the single partition ran the solver out of memory.
+# 1024 and 4096 the single partition ran the solver out of memory, and at 64
+# and 256 its induction step was still open after 25 minutes.
 
 [gold]
 !sed -E -e 's/(MaxDefects =) [0-9]+;/\1 8;/' -e 's/(MaxMembers =) [0-9]+;/\1 16;/' gold/rtl/lsc_dec_pkg.sv > gold_pkg.sv
