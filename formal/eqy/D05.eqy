@@ -1,16 +1,17 @@
 # D05, layers: the row RAM reads the commit port's address in every cycle
 # without a read. The grow and fetch units take the row only in the cycle
 # after their own read, so the proof runs on a wrapper that shows the row only
-# then.
+# then. D05_rows.eqy proves that for the two units.
 
 # The RAM wrapper is read as a black box and replaced on both sides by a model
 # that holds the word of a read until the next read. The word is an input of
 # the top, so a read can return any word, the same on both sides, and the read
 # and write addresses become outputs so that they are compared. The model
 # stands for the wrapper only where the wrapper's read data depends on the
-# address and the writes and not on earlier reads. The RAM unit testbench
-# checks that in simulation, and this proof does not. The black box keeps the
-# wrapper's local parameters, which the model lacks, so they are dropped.
+# address and the writes and not on earlier reads. D05_ram.eqy proves that at
+# a reduced size, and the RAM unit testbench checks it in simulation. The
+# black box keeps the wrapper's local parameters, which the model lacks, so
+# they are dropped.
 [gold]
 read_slang --top lsc_dec_layers_used --allow-toplevel-iface-ports --blackboxed-module lsc_dec_ram_1r1w -f gold.f lsc_dec_layers_used.sv
 read_verilog -sv lsc_dec_layers_ram.sv
