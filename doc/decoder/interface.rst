@@ -536,7 +536,10 @@ reset or a flush starts at the first layer stored after it, and every later
 window starts ``C`` layers after the one before it, with the ``C`` that the
 window before it used. A window starts when the window before it has been
 decoded and layer ``top``, for the ``C`` and ``B`` in ``CTRL`` then, is
-stored. Corrections on edges whose lower end is in layers ``t`` to
+stored. A layer counts as stored 21 cycles after the last beat of its event
+frame, later while an earlier frame waits to be stored; a write of ``C`` and
+``B`` that completes in that time may apply to the window whose top it is or
+to the next. Corrections on edges whose lower end is in layers ``t`` to
 ``t + C - 1`` are committed (the lower end of a time edge is its lower layer,
 and a spatial or boundary edge of vertex ``(s, r)`` lies in layer ``r``). A
 committed time edge up from ``(s, t + C - 1)`` flips the defect value of
@@ -605,9 +608,9 @@ An event frame whose round is not the previous stored round plus 1 (modulo
 flush of what is stored before it is stored itself. It is counted in
 ``CNT_FLUSH`` and raises the flush cause. The first frame after reset starts
 window 0 without a flush. Writing ``CTRL.FLUSH`` starts a flush of what is
-stored, counts nothing and raises no cause. The flush takes in the frame that
-is being received when the write completes, and it starts once the windows
-before it are decoded.
+stored, counts nothing and raises no cause. The flush takes in every frame
+whose last beat has been taken, and the frame being received, when the write
+completes, and it starts once the windows before it are decoded.
 
 Latency
 -------

@@ -618,10 +618,11 @@ same session.
        received.
      - Gaps and sessions, Flow control
    * - ``input_resize_after_last_beat``
-     - ``C`` and ``B`` written 12 cycles after the last beat of the frame that
-       completes a window, which the model takes as stored in the cycle of
-       that beat. The specification does not say when the layer is stored,
-       so the test is listed in ``dv/dec/tests/known_issues.list``.
+     - ``C`` and ``B`` written so that the write completes 2, 10, 20, 21 and
+       25 cycles after the last beat of the frame that completes a window's
+       top layer, with no earlier frame waiting. Up to 20 cycles the model
+       takes the window that the outputs show, and from 21 the write must
+       apply to the next window.
      - Sliding window
    * - ``input_flush_resize``
      - ``CTRL.FLUSH`` with new ``C`` and ``B`` in one write, which the

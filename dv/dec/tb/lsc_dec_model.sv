@@ -85,6 +85,10 @@ package lsc_dec_model_pkg;
     slot_vec_t     carry;
     bit            carry_lost;
 
+    // Leave the windows of newly stored layers to the caller, which runs
+    // them once it knows which window sizes apply
+    bit            hold_windows;
+
     // Window work state, vertex index 1024 * offset + slot
     int            win_layers;
     int            uf_parent        [      ];
@@ -138,6 +142,7 @@ package lsc_dec_model_pkg;
       store.delete();
       carry = '0;
       carry_lost = 0;
+      hold_windows = 0;
     endfunction
 
     // Count an event and raise its cause
@@ -410,7 +415,7 @@ package lsc_dec_model_pkg;
       previous_valid = 1;
       store.push_back(layer);
       count(CntLayers, CauseFrame, 0);
-      run_windows(0);
+      if (!hold_windows) run_windows(0);
     endfunction
 
     // CTRL.FLUSH write, after any frame in progress

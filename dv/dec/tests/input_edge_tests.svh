@@ -569,16 +569,12 @@ task automatic refused_ctrl_writes();
   reg_check(RegCtrl, previous);
 endtask
 
-// Next plan entry of the tests below, and the cycles after the last beat
-// at which resize_in_window writes, or -1 to wait for STATUS
+// Next plan entry of the tests below
 int step_index;
-int resize_delay = -1;
 
 // Send event frames one at a time, with no backlog, until the model runs a
 // window, then write new window sizes once STATUS shows the decoder running
-// that window. Both then take the new sizes from the next window on. The
-// write waits for STATUS, because the specification gives no bound on when a
-// frame's layer is stored after its last beat.
+// that window. Both then take the new sizes from the next window on.
 task automatic resize_in_window(int commit, int buffer);
   logic [31:0] status;
   int unsigned windows;
@@ -597,14 +593,6 @@ task automatic resize_in_window(int commit, int buffer);
     last_beat = cycle;
     step_index++;
     if (model.counters[CntWindows] == windows) wait_cycles(40);
-  end
-  if (resize_delay >= 0) begin
-    while (cycle < last_beat + longint'(resize_delay)) @(posedge clk);
-    set_ctrl(commit, buffer);
-    note($sformatf(
-         "C %0d and B %0d written %0d cycles after the last beat", commit, buffer, cycle - last_beat
-         ));
-    return;
   end
   status = '0;
   stored_seen = -1;
@@ -891,21 +879,133 @@ endtask
   finish_run();
 end)
 
-// New window sizes written 10 cycles after the last beat of the frame that
-// completes a window, as the model takes it. The specification does not say
-// whether that layer is stored by then.
+// Cycles after the last beat of an event frame at which its layer counts as
+// stored, with no earlier frame waiting
+localparam int StoredAfterBeat = 21;
+
+// Clock edges of the latest last event beat and the latest CTRL write
+longint last_beat_edge = -1;
+longint ctrl_write_edge = -1;
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && ev_tvalid === 1'b1 && ev_tready === 1'b1 && ev_tlast === 1'b1)
+    last_beat_edge = cycle;
+  if (rst_n === 1'b1 && psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && pready === 1'b1
+      && paddr == RegCtrl)
+    ctrl_write_edge = cycle;
+end
+
+// Send event frames one at a time, with no backlog, up to the frame that
+// completes a window's top layer, and write new window sizes so that the
+// write completes a number of cycles after that frame's last beat. Inside
+// the time before the layer counts as stored, the write may apply to that
+// window or to the next, so the model takes the one that the outputs show.
+// From then on, it must apply to the next.
+task automatic resize_after_beat(int commit, int buffer, int delay);
+  logic [31:0] status;
+  dec_cfg_t sizes_before;
+  longint beat_edge;
+  longint frames_before;
+  longint after;
+  int waited;
+  bit to_next;
+  event_bfm.wait_idle();
+  model.run_windows(0);
+  pull_predictions();
+  drain_outputs();
+
+  // Frames below the top layer
+  while (model.stored_layers() + 1 < model.cfg.commit + model.cfg.buffer
+         && step_index + 2 < plan.size()) begin
+    send_mask_once(step_index + 1);
+    put_event_frame(plan[step_index].frame, EventFrameBeats, EventFrameBeats - 1);
+    event_bfm.wait_idle();
+    step_index++;
+    wait_cycles(40);
+  end
+  drain_outputs();
+  reg_read(RegStatus, status);
+  if (status[6:0] != model.stored_layers() || status[8])
+    fail($sformatf(
+         "before the top layer, STATUS shows %0d layers stored and window running %b, the model %0d and 0",
+         status[6:0],
+         status[8],
+         model.stored_layers()
+         ));
+
+  // Top layer, with the model's windows held
+  sizes_before = model.cfg;
+  model.hold_windows = 1'b1;
+  beat_edge = last_beat_edge;
+  frames_before = frm_sink.taken;
+  send_mask_once(step_index + 1);
+  put_event_frame(plan[step_index].frame, EventFrameBeats, EventFrameBeats - 1);
+  step_index++;
+  while (last_beat_edge == beat_edge) begin
+    @(posedge clk);
+    #1;
+  end
+
+  // The write takes a setup and an access cycle
+  while (cycle < last_beat_edge + longint'(delay) - 1) begin
+    @(posedge clk);
+    #1;
+  end
+  set_ctrl(commit, buffer);
+  #1;
+  after = ctrl_write_edge - last_beat_edge;
+  if (after != delay)
+    fail($sformatf("the CTRL write completed %0d cycles after the last beat, not %0d", after, delay
+         ));
+
+  // A frame beat with no further frame means the old sizes ran the window
+  waited = 0;
+  while (frm_sink.taken == frames_before && waited < 4096) begin
+    @(posedge clk);
+    waited++;
+  end
+  to_next = frm_sink.taken != frames_before;
+  if (to_next) begin
+    model.cfg.commit = sizes_before.commit;
+    model.cfg.buffer = sizes_before.buffer;
+    model.run_windows(0);
+    model.cfg.commit = commit;
+    model.cfg.buffer = buffer;
+  end else model.run_windows(0);
+  model.hold_windows = 1'b0;
+  pull_predictions();
+  note($sformatf(
+       "C %0d and B %0d written %0d cycles after the last beat of the top layer applied to the %s window",
+       commit,
+       buffer,
+       after,
+       to_next ? "next" : "same"
+       ));
+  if (after >= StoredAfterBeat && !to_next)
+    fail($sformatf(
+         "a CTRL write %0d cycles after the last beat, with no frame waiting, applied to the window of that layer",
+         after
+         ));
+endtask
+
+// New window sizes written after the last beat of the frame that completes a
+// window's top layer, inside the time before the layer counts as stored and
+// after it
 `LSC_DEC_TEST("input_resize_after_last_beat",
               begin
+  int delays[$];
   max_cycles = 400_000;
   list_every_third('h40, 120);
   stream_setup(4, 4, 120);
   step_index = 0;
   send_until_stored(14);
-  resize_stored(1, 1);
-  send_until_stored(12);
-  resize_delay = 10;
-  resize_in_window(5, 1);
-  send_until_stored(20);
+  delays = '{2, 10, StoredAfterBeat - 1, StoredAfterBeat, StoredAfterBeat + 4};
+  foreach (delays[index]) begin
+    resize_stored(1, 1);
+    send_until_stored(6);
+    resize_after_beat(5, 1, delays[index]);
+    send_until_stored(6);
+  end
   send_rounds(step_index, plan.size());
   finish_run(20000);
 end)
