@@ -572,6 +572,14 @@ endtask
 // Next plan entry of the tests below
 int step_index;
 
+// Queue the event frame of the next plan entry alone, with the mask frame of
+// the entry after it
+task automatic queue_next_frame();
+  send_mask_once(step_index + 1);
+  put_event_frame(plan[step_index].frame, EventFrameBeats, EventFrameBeats - 1);
+  step_index++;
+endtask
+
 // Send event frames one at a time, with no backlog, until the model runs a
 // window, then write new window sizes once STATUS shows the decoder running
 // that window. Both then take the new sizes from the next window on.
@@ -587,11 +595,9 @@ task automatic resize_in_window(int commit, int buffer);
   while (model.counters[CntWindows] == windows && step_index + 2 < plan.size()) begin
     reg_read(RegStatus, status);
     stored_before = status[6:0];
-    send_mask_once(step_index + 1);
-    put_event_frame(plan[step_index].frame, EventFrameBeats, EventFrameBeats - 1);
+    queue_next_frame();
     event_bfm.wait_idle();
     last_beat = cycle;
-    step_index++;
     if (model.counters[CntWindows] == windows) wait_cycles(40);
   end
   status = '0;
@@ -917,10 +923,8 @@ task automatic resize_after_beat(int commit, int buffer, int delay);
   // Frames below the top layer
   while (model.stored_layers() + 1 < model.cfg.commit + model.cfg.buffer
          && step_index + 2 < plan.size()) begin
-    send_mask_once(step_index + 1);
-    put_event_frame(plan[step_index].frame, EventFrameBeats, EventFrameBeats - 1);
+    queue_next_frame();
     event_bfm.wait_idle();
-    step_index++;
     wait_cycles(40);
   end
   drain_outputs();
@@ -938,9 +942,7 @@ task automatic resize_after_beat(int commit, int buffer, int delay);
   model.hold_windows = 1'b1;
   beat_edge = last_beat_edge;
   frames_before = frm_sink.taken;
-  send_mask_once(step_index + 1);
-  put_event_frame(plan[step_index].frame, EventFrameBeats, EventFrameBeats - 1);
-  step_index++;
+  queue_next_frame();
   while (last_beat_edge == beat_edge) begin
     @(posedge clk);
     #1;
